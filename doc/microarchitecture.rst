@@ -1,0 +1,184 @@
+Microarchitecture
+=================
+
+This document describes the units inside one router and how they meet. The
+ports of the block and its externally visible behavior are in
+``interface.rst``. Types and constants come from ``bk_pkg``.
+
+Router structure
+----------------
+
+``bk_router`` contains one ``bk_route`` and one ``bk_in_port`` per input (four
+mesh directions and the local port), one ``bk_alloc``, one ``bk_xbar_out``, one
+``bk_turn_ctl``, one ``bk_region``, one ``bk_epoch`` (which contains the
+ingress) and one ``bk_lfsr``. Its coordinates enter as the ``coord_i`` port, so
+one module serves every mesh position. Ports are indexed by ``port_e``: north
+0, east 1, south 2, west 3, local 4. A mesh direction index also names the
+neighbor on that side.
+
+Every signal that crosses between routers leaves a register in the sender:
+the link control and data, the credit pulse, the sideband (``side_t``) and the
+control tree. The receiver may use them combinationally.
+
+Pipeline
+--------
+
+A hop takes three cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - RA
+     - t
+     - The head at the front of an input FIFO is masked with the current
+       permissions, one output is selected, and the allocator grants it. The
+       grant is written into the lock registers at the end of the cycle. A
+       grant does not need a credit.
+   * - ST
+     - t+1 or later
+     - Each locked output moves one flit of its worm per cycle from the FIFO
+       front into its link register whenever a credit is available. The
+       FIFO pops in the same cycle.
+   * - LT
+     - t+2 or later
+     - The link register drives the wires. The downstream FIFO writes the
+       flit, and its static route, at the end of the cycle.
+
+The downstream RA of the head is therefore at t+3 at the earliest.
+
+Credits
+-------
+
+An output credit counter starts at ``FIFO_DEPTH`` and counts free entries of
+the downstream FIFO. A credit is available in a cycle when the count is not
+zero or the credit pulse from downstream is present in that cycle. ST
+decrements the count and a credit pulse increments it, both in one cycle if
+both happen. The receiving input port registers one credit pulse for each
+popped flit, so the pulse reaches the sender the cycle after the pop.
+
+The local output has no link register. ST writes a two-entry ejection buffer
+that drives the AXI4-Stream master, and the free entries of that buffer are the
+local output's credits. A flit written by ST is visible on ``ej_tvalid_o`` in
+the next cycle.
+
+Locks and back-to-back worms
+----------------------------
+
+``bk_alloc`` holds a lock matrix ``lock_o[in][out]``, at most one bit per row
+and per column. A grant sets the bit at the end of the RA cycle. The bit is
+cleared at the end of the cycle in which the worm's tail does ST
+(``tail_pop``). An output whose lock is being released in this cycle may be
+granted again in the same cycle, so back-to-back worms lose no cycle.
+
+An input port offers a head for RA (``ra_valid_o``) in two cases:
+
+* the input is not locked and the FIFO front entry is a head, with
+  ``ra_next_o`` low;
+* the input is locked, the FIFO front entry is the tail of the locked worm and
+  the second entry is a head, with ``ra_next_o`` high. The allocator accepts
+  such a request only in a cycle where ``tail_pop_i`` is high for that input.
+
+In both cases ``ra_route_o`` is the stored route of the offered head.
+
+Unit contracts
+--------------
+
+bk_in_port
+  Flop FIFO of ``FIFO_DEPTH`` entries, each holding the flit, its framing
+  (``link_ctl_t``) and the static route computed at write (``route_t``). A
+  write happens when ``wr_ctl_i.valid`` and ``enable_i`` are high. With
+  ``enable_i`` low the flit is dropped and no credit is returned, which fences
+  a disabled upstream neighbor. ``pop_i`` removes the front entry.
+  ``credit_o`` is a register that is high in the cycle after each pop.
+  ``head_ctl_o`` and ``head_data_o`` show the front entry, with
+  ``head_ctl_o.valid`` low when the FIFO is empty. ``turn_cand_o[turn]`` is
+  high while any stored head has a candidate output that would make that
+  restricted turn at this node (only the west, north and south inputs can
+  produce one). ``empty_o`` is high when the FIFO is empty. Assertions: no
+  write when full, no pop when empty, flits of one worm contiguous (a head
+  only after a tail or at the start, a body or tail only inside a worm).
+
+bk_route
+  Static part, combinational from the incoming flit to the FIFO write: from
+  the destination in ``wr_head_i``, the node's coordinates, the
+  connectivity ``conn_i`` and the region records ``rec_i`` it produces the
+  candidate outputs (productive directions, or the local port when the
+  destination is this node), never the input's own direction, and for each
+  candidate whether it needs the neighbor's left or right LBDR bit and
+  whether it is a forced detour turn. Dynamic part, in RA: the stored
+  candidates are masked by the own-node permission of the turn that each
+  candidate makes (``perm_i``, unless forced) and by the neighbor LBDR bits
+  (``nbr_left_i``, ``nbr_right_i``). Among the remaining legal outputs the one
+  with the larger ``credit_cnt_i`` wins, and ``tie_i`` breaks a tie. The
+  choice is kept in a register while it stays legal and until ``grant_i``,
+  and dropped at once when it becomes illegal. ``req_o`` is one-hot or zero.
+  An offered head with an empty legal set fires an assertion.
+
+bk_alloc
+  One round-robin arbiter per output over the inputs that request it. An
+  input may request when it is unlocked (``req_next_i`` low) or when its
+  tail pops this cycle (``req_next_i`` and ``tail_pop_i`` high). An output may
+  be granted when it is unlocked or its holder's tail pops this cycle.
+  ``grant_o[in]`` is high in the cycle of an effective grant. The pointer of
+  an arbiter moves past the granted input. ``in_locked_o`` is the OR of each
+  row of ``lock_o``.
+
+bk_xbar_out
+  For each output the owner is the locked input in ``lock_i``. ST happens when
+  the owner's front entry is valid, a credit is available and, for a mesh
+  output, ``conn_i`` is high. ``pop_o[in]`` and ``tail_pop_o[in]`` report
+  the ST of each input. ``credit_cnt_o`` are the registered counts (free
+  ejection entries for the local output). ``st_o[out]`` is high in each ST
+  cycle. ``idle_o`` is high when every link register and the ejection buffer
+  are empty and every mesh credit count equals ``FIFO_DEPTH``. Assertions: a
+  count never exceeds ``FIFO_DEPTH`` and never underflows.
+
+bk_turn_ctl
+  Holds the position of the cw and ccw bead of this node's column segment
+  relative to the node (``bead_pos_e``), loaded by ``init_i``. ``perm_o`` is
+  registered: ES when cw is here or above, SW when cw is here or below, EN
+  when ccw is here or below, NW when ccw is here or above. It exports, toward
+  each neighbor, the permissions of the two turns that a packet arriving from
+  that neighbor could take here: toward the west ``left`` is EN and
+  ``right`` is ES, toward the north ``right`` is SW and ``left`` is 1 (SE),
+  toward the south ``left`` is NW and ``right`` is 1 (NE), toward the east both
+  are 1 (WS and WN). The receiver reads these as the LBDR bits
+  ``Ren``/``Res`` (from its east neighbor), ``Rsw`` (south neighbor) and
+  ``Rnw`` (north neighbor).
+
+bk_region
+  Samples ``harvest_i | retire_req_i`` in the first cycle after reset to form
+  the node's fault status, drives ``alive_o`` (a register) into the sideband,
+  and computes ``conn_o[dir]``: the neighbor exists inside the mesh and its
+  ``alive`` bit is high. Without fault regions the column segment of a node
+  ends where ``conn_o`` of the north or south side is low. ``bead_init_o``
+  pulses once when the connectivity is settled, with cw here at the bottom of
+  the segment (below otherwise) and ccw here at the top (above otherwise).
+  ``ready_o`` is high from then on. ``rec_o`` holds no valid record until
+  fault regions are built.
+
+bk_epoch
+  Relays the control tree (``tree_down_i`` to ``tree_down_o`` through one
+  register, the AND and OR reductions of its own state and both children to
+  ``tree_up_o`` through one register) and contains ``bk_ingress``. The
+  ingress opens when the resume command of the boot sequence arrives. It
+  registers each head beat before checking it, forwards accepted packets to
+  the local input port through the registered ``loc_ctl_o``/``loc_data_o``
+  with its own credit counter for that FIFO, and answers refused packets and
+  length mismatches on the error channel.
+
+bk_epoch_root
+  Holds the APB4 slave and the epoch sequencer. After reset it waits until
+  the tree reports every region ready, sends the resume command down the tree
+  and enters the run phase.
+
+Control tree
+------------
+
+The root drives router (0,0). Router (0,y) forwards to (0,y+1) and (1,y), and
+router (x,y) with x > 0 forwards to (x+1,y). The depth is
+``D = (ROWS-1) + (COLS-1)`` router hops after the root's own register.
+Missing children at the mesh edge are tied to ``TREE_UP_NEUTRAL``.

@@ -1,0 +1,32 @@
+// Tie-break LFSR
+
+module bk_lfsr
+  import bk_pkg::*;
+(
+  input  logic       clk_i,
+  input  logic       rst_ni,
+  input  coord_t     coord_i,
+  output logic [7:0] state_o
+);
+
+  logic [7:0] state_q;
+  logic       feedback;
+
+  // Taps of x^8 + x^6 + x^5 + x^4 + 1
+  assign feedback = state_q[7] ^ state_q[5] ^ state_q[4] ^ state_q[3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= 8'h01;
+    end else begin
+      state_q <= {state_q[6:0], feedback};
+    end
+  end
+
+  // Mix in the coordinates so that neighbors decorrelate
+  assign state_o = state_q ^ coord_i;
+
+  a_never_zero: assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != '0)
+    else $error("bk_lfsr: stuck at zero");
+
+endmodule

@@ -1,0 +1,231 @@
+// Bukavu-NoC shared definitions
+
+package bk_pkg;
+
+  // Mesh geometry
+  localparam int unsigned COORD_W = 4;
+  localparam int unsigned MAX_COLS = 16;
+  localparam int unsigned MAX_ROWS = 16;
+
+  typedef struct packed {
+    logic [COORD_W-1:0] y;
+    logic [COORD_W-1:0] x;
+  } coord_t;
+
+  // Router ports, mesh directions first
+  localparam int unsigned NUM_DIRS = 4;
+  localparam int unsigned NUM_PORTS = 5;
+  localparam int unsigned PORT_W = 3;
+
+  typedef enum logic [PORT_W-1:0] {
+    PORT_NORTH = 3'd0,
+    PORT_EAST  = 3'd1,
+    PORT_SOUTH = 3'd2,
+    PORT_WEST  = 3'd3,
+    PORT_LOCAL = 3'd4
+  } port_e;
+
+  // Packet header in the low bits of the head flit
+  localparam int unsigned HEAD_W = 32;
+  localparam int unsigned LEN_W = 5;
+  localparam int unsigned CLASS_W = 4;
+  localparam int unsigned HEAD_RESERVED_W = HEAD_W - LEN_W - CLASS_W - 4 * COORD_W;
+  localparam int unsigned MIN_LEN = 1;
+  localparam int unsigned MAX_LEN = 16;
+
+  typedef struct packed {
+    logic [HEAD_RESERVED_W-1:0] reserved;
+    logic [LEN_W-1:0]           len;
+    logic [CLASS_W-1:0]         cls;
+    coord_t                     src;
+    coord_t                     dst;
+  } head_t;
+
+  // Flit framing on a link or FIFO entry
+  typedef struct packed {
+    logic valid;
+    logic head;
+    logic tail;
+  } link_ctl_t;
+
+  // Restricted turns, named by travel before and after
+  localparam int unsigned NUM_TURNS = 4;
+
+  typedef enum logic [1:0] {
+    TURN_ES = 2'd0,
+    TURN_SW = 2'd1,
+    TURN_EN = 2'd2,
+    TURN_NW = 2'd3
+  } turn_e;
+
+  // Stored static route of a head
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] cand;
+    logic [NUM_PORTS-1:0] forced;
+    logic [NUM_DIRS-1:0]  need_left;
+    logic [NUM_DIRS-1:0]  need_right;
+  } route_t;
+
+  // Sideband toward one neighbor, registered at the sender
+  typedef struct packed {
+    logic alive;
+    logic perm_left;
+    logic perm_right;
+  } side_t;
+
+  // Bead position relative to a node
+  typedef enum logic [1:0] {
+    BEAD_BELOW = 2'd0,
+    BEAD_HERE  = 2'd1,
+    BEAD_ABOVE = 2'd2
+  } bead_pos_e;
+
+  // Node status
+  typedef struct packed {
+    logic enabled;
+    logic harvested;
+    logic retired;
+    logic sacrificed;
+  } node_status_t;
+
+  // Fault regions
+  localparam int unsigned REGION_RECORDS = 4;
+
+  typedef enum logic [3:0] {
+    FB_NONE = 4'd0,
+    FB_1    = 4'd1,
+    FB_2    = 4'd2,
+    FB_3    = 4'd3,
+    FB_4    = 4'd4,
+    FB_5    = 4'd5,
+    FB_6    = 4'd6,
+    FB_7    = 4'd7,
+    FB_8    = 4'd8,
+    FB_9    = 4'd9
+  } region_type_e;
+
+  typedef enum logic [3:0] {
+    RING_NONE  = 4'd0,
+    RING_NORTH = 4'd1,
+    RING_EAST  = 4'd2,
+    RING_SOUTH = 4'd3,
+    RING_WEST  = 4'd4,
+    RING_NE    = 4'd5,
+    RING_NW    = 4'd6,
+    RING_SE    = 4'd7,
+    RING_SW    = 4'd8
+  } ring_pos_e;
+
+  typedef struct packed {
+    logic               valid;
+    region_type_e       rtype;
+    coord_t             low;
+    coord_t             high;
+    ring_pos_e          pos;
+    logic               ext_south;
+    logic               ext_north;
+    logic [COORD_W-1:0] ref_row;
+  } region_rec_t;
+
+  // Error responses
+  typedef enum logic [2:0] {
+    ERR_NONE         = 3'd0,
+    ERR_DST_OUTSIDE  = 3'd1,
+    ERR_DST_DISABLED = 3'd2,
+    ERR_SRC_DISABLED = 3'd3,
+    ERR_LEN_INVALID  = 3'd4,
+    ERR_LEN_MISMATCH = 3'd5
+  } err_code_e;
+
+  typedef struct packed {
+    err_code_e code;
+    head_t     head;
+  } err_resp_t;
+
+  localparam int unsigned ERR_RESP_W = $bits(err_resp_t);
+
+  // Control tree
+  localparam int unsigned TREE_ADDR_W = 10;
+  localparam int unsigned TREE_DATA_W = 32;
+
+  typedef enum logic [2:0] {
+    TREE_NOP    = 3'd0,
+    TREE_RESUME = 3'd1,
+    TREE_PAUSE  = 3'd2,
+    TREE_POLL   = 3'd3,
+    TREE_PHASE  = 3'd4,
+    TREE_MAP    = 3'd5,
+    TREE_READ   = 3'd6,
+    TREE_WRITE  = 3'd7
+  } tree_cmd_e;
+
+  typedef struct packed {
+    tree_cmd_e              cmd;
+    logic [7:0]             arg;
+    coord_t                 target;
+    logic [TREE_ADDR_W-1:0] addr;
+    logic [TREE_DATA_W-1:0] wdata;
+  } tree_down_t;
+
+  typedef struct packed {
+    logic                   idle;
+    logic                   stable;
+    logic                   retire;
+    logic                   rvalid;
+    logic                   rerr;
+    logic [TREE_DATA_W-1:0] rdata;
+  } tree_up_t;
+
+  localparam tree_down_t TREE_DOWN_IDLE = '{
+    cmd: TREE_NOP,
+    arg: '0,
+    target: '0,
+    addr: '0,
+    wdata: '0
+  };
+
+  localparam tree_up_t TREE_UP_NEUTRAL = '{
+    idle: 1'b1,
+    stable: 1'b1,
+    retire: 1'b0,
+    rvalid: 1'b0,
+    rerr: 1'b0,
+    rdata: '0
+  };
+
+  // Epoch phases as seen in the global window
+  typedef enum logic [3:0] {
+    PHASE_BOOT    = 4'd0,
+    PHASE_FORM    = 4'd1,
+    PHASE_CLASS   = 4'd2,
+    PHASE_EXTEND  = 4'd3,
+    PHASE_MAP     = 4'd4,
+    PHASE_RESUME  = 4'd5,
+    PHASE_RUN     = 4'd6,
+    PHASE_PAUSE   = 4'd7,
+    PHASE_DRAIN   = 4'd8
+  } epoch_phase_e;
+
+  // APB map
+  localparam int unsigned APB_ADDR_W = 20;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam logic [1:0] APB_SEL_GLOBAL = 2'b00;
+  localparam logic [1:0] APB_SEL_ROUTER = 2'b01;
+  localparam logic [31:0] BK_ID = 32'h424B_0100;
+
+  // Helpers
+  function automatic logic [NUM_PORTS-1:0] port_bit(input port_e port);
+    return NUM_PORTS'(1) << port;
+  endfunction
+
+  function automatic port_e opposite(input port_e port);
+    unique case (port)
+      PORT_NORTH: return PORT_SOUTH;
+      PORT_EAST:  return PORT_WEST;
+      PORT_SOUTH: return PORT_NORTH;
+      PORT_WEST:  return PORT_EAST;
+      default:    return PORT_LOCAL;
+    endcase
+  endfunction
+
+endpackage
