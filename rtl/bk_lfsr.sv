@@ -6,7 +6,7 @@ module bk_lfsr
   input  logic       clk_i,
   input  logic       rst_ni,
   input  coord_t     coord_i,
-  output logic [7:0] state_o
+  output logic [NUM_PORTS-1:0] tie_o
 );
 
   logic [7:0] state_q;
@@ -24,7 +24,7 @@ module bk_lfsr
   end
 
   // Mix in the coordinates so that neighbors decorrelate
-  assign state_o = state_q ^ coord_i;
+  assign tie_o = state_q[NUM_PORTS-1:0] ^ {1'b0, coord_i.x} ^ {coord_i.y, 1'b0};
 
   a_never_zero: assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != '0)
     else $error("bk_lfsr: stuck at zero");

@@ -48,6 +48,11 @@ module bk_noc
     $error("bk_noc: FIFO_DEPTH must lie in 2 to 16");
   end
 
+  localparam int unsigned NORTH = int'(PORT_NORTH);
+  localparam int unsigned EAST  = int'(PORT_EAST);
+  localparam int unsigned SOUTH = int'(PORT_SOUTH);
+  localparam int unsigned WEST  = int'(PORT_WEST);
+
   logic rst_n;
 
   link_ctl_t  [TILES-1:0][NUM_DIRS-1:0]             link_in_ctl;
@@ -99,54 +104,54 @@ module bk_noc
 
       // North neighbor
       if (y < ROWS - 1) begin : g_north
-        assign link_in_ctl[T][PORT_NORTH]  = link_out_ctl[T+COLS][PORT_SOUTH];
-        assign link_in_data[T][PORT_NORTH] = link_out_data[T+COLS][PORT_SOUTH];
-        assign credit_in[T][PORT_NORTH]    = credit_out[T+COLS][PORT_SOUTH];
-        assign side_in[T][PORT_NORTH]      = side_out[T+COLS][PORT_SOUTH];
+        assign link_in_ctl[T][NORTH]  = link_out_ctl[T+COLS][SOUTH];
+        assign link_in_data[T][NORTH] = link_out_data[T+COLS][SOUTH];
+        assign credit_in[T][NORTH]    = credit_out[T+COLS][SOUTH];
+        assign side_in[T][NORTH]      = side_out[T+COLS][SOUTH];
       end else begin : g_north_edge
-        assign link_in_ctl[T][PORT_NORTH]  = '0;
-        assign link_in_data[T][PORT_NORTH] = '0;
-        assign credit_in[T][PORT_NORTH]    = 1'b0;
-        assign side_in[T][PORT_NORTH]      = '0;
+        assign link_in_ctl[T][NORTH]  = '0;
+        assign link_in_data[T][NORTH] = '0;
+        assign credit_in[T][NORTH]    = 1'b0;
+        assign side_in[T][NORTH]      = '0;
       end
 
       // East neighbor
       if (x < COLS - 1) begin : g_east
-        assign link_in_ctl[T][PORT_EAST]  = link_out_ctl[T+1][PORT_WEST];
-        assign link_in_data[T][PORT_EAST] = link_out_data[T+1][PORT_WEST];
-        assign credit_in[T][PORT_EAST]    = credit_out[T+1][PORT_WEST];
-        assign side_in[T][PORT_EAST]      = side_out[T+1][PORT_WEST];
+        assign link_in_ctl[T][EAST]  = link_out_ctl[T+1][WEST];
+        assign link_in_data[T][EAST] = link_out_data[T+1][WEST];
+        assign credit_in[T][EAST]    = credit_out[T+1][WEST];
+        assign side_in[T][EAST]      = side_out[T+1][WEST];
       end else begin : g_east_edge
-        assign link_in_ctl[T][PORT_EAST]  = '0;
-        assign link_in_data[T][PORT_EAST] = '0;
-        assign credit_in[T][PORT_EAST]    = 1'b0;
-        assign side_in[T][PORT_EAST]      = '0;
+        assign link_in_ctl[T][EAST]  = '0;
+        assign link_in_data[T][EAST] = '0;
+        assign credit_in[T][EAST]    = 1'b0;
+        assign side_in[T][EAST]      = '0;
       end
 
       // South neighbor
       if (y > 0) begin : g_south
-        assign link_in_ctl[T][PORT_SOUTH]  = link_out_ctl[T-COLS][PORT_NORTH];
-        assign link_in_data[T][PORT_SOUTH] = link_out_data[T-COLS][PORT_NORTH];
-        assign credit_in[T][PORT_SOUTH]    = credit_out[T-COLS][PORT_NORTH];
-        assign side_in[T][PORT_SOUTH]      = side_out[T-COLS][PORT_NORTH];
+        assign link_in_ctl[T][SOUTH]  = link_out_ctl[T-COLS][NORTH];
+        assign link_in_data[T][SOUTH] = link_out_data[T-COLS][NORTH];
+        assign credit_in[T][SOUTH]    = credit_out[T-COLS][NORTH];
+        assign side_in[T][SOUTH]      = side_out[T-COLS][NORTH];
       end else begin : g_south_edge
-        assign link_in_ctl[T][PORT_SOUTH]  = '0;
-        assign link_in_data[T][PORT_SOUTH] = '0;
-        assign credit_in[T][PORT_SOUTH]    = 1'b0;
-        assign side_in[T][PORT_SOUTH]      = '0;
+        assign link_in_ctl[T][SOUTH]  = '0;
+        assign link_in_data[T][SOUTH] = '0;
+        assign credit_in[T][SOUTH]    = 1'b0;
+        assign side_in[T][SOUTH]      = '0;
       end
 
       // West neighbor
       if (x > 0) begin : g_west
-        assign link_in_ctl[T][PORT_WEST]  = link_out_ctl[T-1][PORT_EAST];
-        assign link_in_data[T][PORT_WEST] = link_out_data[T-1][PORT_EAST];
-        assign credit_in[T][PORT_WEST]    = credit_out[T-1][PORT_EAST];
-        assign side_in[T][PORT_WEST]      = side_out[T-1][PORT_EAST];
+        assign link_in_ctl[T][WEST]  = link_out_ctl[T-1][EAST];
+        assign link_in_data[T][WEST] = link_out_data[T-1][EAST];
+        assign credit_in[T][WEST]    = credit_out[T-1][EAST];
+        assign side_in[T][WEST]      = side_out[T-1][EAST];
       end else begin : g_west_edge
-        assign link_in_ctl[T][PORT_WEST]  = '0;
-        assign link_in_data[T][PORT_WEST] = '0;
-        assign credit_in[T][PORT_WEST]    = 1'b0;
-        assign side_in[T][PORT_WEST]      = '0;
+        assign link_in_ctl[T][WEST]  = '0;
+        assign link_in_data[T][WEST] = '0;
+        assign credit_in[T][WEST]    = 1'b0;
+        assign side_in[T][WEST]      = '0;
       end
 
       // Control tree: up column 0, then along each row

@@ -30,7 +30,6 @@ package bk_pkg;
   localparam int unsigned LEN_W = 5;
   localparam int unsigned CLASS_W = 4;
   localparam int unsigned HEAD_RESERVED_W = HEAD_W - LEN_W - CLASS_W - 4 * COORD_W;
-  localparam int unsigned MIN_LEN = 1;
   localparam int unsigned MAX_LEN = 16;
 
   typedef struct packed {
@@ -142,8 +141,6 @@ package bk_pkg;
     head_t     head;
   } err_resp_t;
 
-  localparam int unsigned ERR_RESP_W = $bits(err_resp_t);
-
   // Control tree
   localparam int unsigned TREE_ADDR_W = 10;
   localparam int unsigned TREE_DATA_W = 32;
@@ -210,22 +207,14 @@ package bk_pkg;
   localparam int unsigned APB_ADDR_W = 20;
   localparam int unsigned APB_DATA_W = 32;
   localparam logic [1:0] APB_SEL_GLOBAL = 2'b00;
-  localparam logic [1:0] APB_SEL_ROUTER = 2'b01;
   localparam logic [31:0] BK_ID = 32'h424B_0100;
 
-  // Helpers
+  // One-hot mask of a port
   function automatic logic [NUM_PORTS-1:0] port_bit(input port_e port);
-    return NUM_PORTS'(1) << port;
-  endfunction
-
-  function automatic port_e opposite(input port_e port);
-    unique case (port)
-      PORT_NORTH: return PORT_SOUTH;
-      PORT_EAST:  return PORT_WEST;
-      PORT_SOUTH: return PORT_NORTH;
-      PORT_WEST:  return PORT_EAST;
-      default:    return PORT_LOCAL;
-    endcase
+    logic [NUM_PORTS-1:0] mask;
+    mask = '0;
+    mask[port] = 1'b1;
+    return mask;
   endfunction
 
 endpackage

@@ -80,7 +80,7 @@ module bk_router
   logic        [NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt;
   logic        [NUM_PORTS-1:0]              st;
   logic                                     xbar_idle;
-  logic        [7:0]                        lfsr;
+  logic        [NUM_PORTS-1:0]              lfsr;
   link_ctl_t                                loc_ctl;
   logic        [FLIT_W-1:0]                 loc_data;
 
@@ -127,7 +127,7 @@ module bk_router
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .coord_i (coord_i),
-    .state_o (lfsr)
+    .tie_o   (lfsr)
   );
 
   // Input sources: mesh links, then the ingress
@@ -142,6 +142,11 @@ module bk_router
   assign in_enable[PORT_LOCAL] = alive;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_input
+    coord_t wr_dst;
+
+    // The destination is the lowest field of head_t
+    assign wr_dst = coord_t'(wr_data[port][$bits(coord_t)-1:0]);
+
     bk_route #(
       .IN_PORT  (port_e'(port)),
       .CREDIT_W (CREDIT_W)
@@ -151,7 +156,7 @@ module bk_router
       .coord_i      (coord_i),
       .conn_i       (conn),
       .rec_i        (records),
-      .wr_head_i    (head_t'(wr_data[port][HEAD_W-1:0])),
+      .wr_dst_i     (wr_dst),
       .wr_route_o   (wr_route[port]),
       .ra_valid_i   (ra_valid[port]),
       .ra_route_i   (ra_route[port]),
