@@ -1,0 +1,599 @@
+"""Reference model tests"""
+
+import itertools
+import multiprocessing
+import os
+import random
+import subprocess
+import sys
+import time
+import zlib
+from concurrent.futures import ProcessPoolExecutor
+
+import pytest
+
+import bk_model as m
+from bk_model import EAST, LOCAL, NORTH, SOUTH, WEST, TURN_EN, TURN_ES, TURN_NW, TURN_SW
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+
+SQUARE_SIZES = [(cols, rows) for cols in range(2, 7) for rows in range(2, 7)]
+
+
+def seeded(request):
+    seed = zlib.crc32(request.node.name.encode())
+    print(f"{request.node.name}: seed {seed}")
+    return random.Random(seed)
+
+
+def check_both(mesh, state, max_hops=None):
+    route = m.make_route_fn(state)
+    dead_ok, dead_witness = m.check_deadlock_free(mesh, state.enabled, route)
+    assert dead_ok, str(dead_witness)
+    reach_ok, reach_witness = m.check_reachable(mesh, state.enabled, route, max_hops=max_hops)
+    assert reach_ok, str(reach_witness)
+
+
+def node(mesh, x, y):
+    return mesh.index(x, y)
+
+
+# ---------------------------------------------------------------------------
+# Header and geometry
+# ---------------------------------------------------------------------------
+
+
+def test_header_by_hand():
+    head = m.Header(dst_x=3, dst_y=2, src_x=1, src_y=0, cls=5, length=16, reserved=0x55)
+    assert head.pack() == 0xAB050123
+    assert m.Header.unpack(0xAB050123) == head
+    assert m.Header.unpack(0x0000_00F0) == m.Header(dst_x=0, dst_y=15, length=0)
+
+
+def test_header_round_trip(request):
+    rng = seeded(request)
+    for _ in range(2000):
+        word = rng.getrandbits(32)
+        assert m.Header.unpack(word).pack() == word
+    with pytest.raises(ValueError):
+        m.Header(dst_x=16, dst_y=0).pack()
+    with pytest.raises(ValueError):
+        m.Header(dst_x=0, dst_y=0, length=32).pack()
+    with pytest.raises(ValueError):
+        m.Header.unpack(1 << 32)
+
+
+def test_geometry():
+    mesh = m.Mesh(4, 3)
+    assert mesh.tiles == 12
+    assert mesh.index(3, 2) == 11 and mesh.coord(6) == (2, 1)
+    assert mesh.neighbor(5, NORTH) == 9
+    assert mesh.neighbor(5, EAST) == 6
+    assert mesh.neighbor(5, SOUTH) == 1
+    assert mesh.neighbor(5, WEST) == 4
+    assert mesh.neighbor(5, LOCAL) is None
+    assert mesh.neighbor(0, SOUTH) is None and mesh.neighbor(0, WEST) is None
+    assert mesh.neighbor(11, NORTH) is None and mesh.neighbor(11, EAST) is None
+    assert [m.opposite(port) for port in m.PORTS] == [SOUTH, WEST, NORTH, EAST, LOCAL]
+    with pytest.raises(ValueError):
+        m.Mesh(1, 4)
+    with pytest.raises(ValueError):
+        m.Mesh(17, 4)
+
+
+# ---------------------------------------------------------------------------
+# Beads, LBDR bits and legal sets, expected values worked by hand
+# ---------------------------------------------------------------------------
+
+
+def test_initial_permissions():
+    mesh = m.Mesh(4, 4)
+    state = m.BeadState.initial(mesh)
+    for y in range(4):
+        for x in range(4):
+            here = node(mesh, x, y)
+            assert state.perm(here, TURN_ES) == (y == 0)
+            assert state.perm(here, TURN_SW)
+            assert state.perm(here, TURN_EN) == (y == 3)
+            assert state.perm(here, TURN_NW)
+    assert all(state.rows_of(segment) == (0, 3) for segment in state.segments)
+
+
+def test_segments_split_at_disabled_nodes():
+    mesh = m.Mesh(3, 5)
+    enabled = set(mesh.nodes()) - {node(mesh, 1, 2)}
+    found = m.segments(mesh, enabled)
+    assert found == [m.Segment(0, 0, 4), m.Segment(1, 0, 1), m.Segment(1, 3, 4), m.Segment(2, 0, 4)]
+    state = m.BeadState.initial(mesh, enabled)
+    assert state.cw[node(mesh, 1, 0)] == m.BEAD_HERE
+    assert state.ccw[node(mesh, 1, 1)] == m.BEAD_HERE
+    assert state.cw[node(mesh, 1, 3)] == m.BEAD_HERE
+    assert state.ccw[node(mesh, 1, 4)] == m.BEAD_HERE
+    assert state.perm(node(mesh, 1, 1), TURN_EN) and not state.perm(node(mesh, 1, 0), TURN_EN)
+    assert m.connectivity(mesh, node(mesh, 1, 1), enabled) == (False, True, True, True)
+
+
+def test_moved_bead_permissions():
+    mesh = m.Mesh(4, 4)
+    state = m.BeadState.at_rows(mesh, {m.Segment(2, 0, 3): (2, 1)})
+    column = [node(mesh, 2, y) for y in range(4)]
+    assert [state.perm(n, TURN_ES) for n in column] == [True, True, True, False]
+    assert [state.perm(n, TURN_SW) for n in column] == [False, False, True, True]
+    assert [state.perm(n, TURN_EN) for n in column] == [False, True, True, True]
+    assert [state.perm(n, TURN_NW) for n in column] == [True, True, False, False]
+    assert state.rows_of(m.Segment(2, 0, 3)) == (2, 1)
+
+
+def test_routing_bits_by_hand():
+    mesh = m.Mesh(4, 4)
+    state = m.BeadState.initial(mesh)
+    bits = m.routing_bits(node(mesh, 1, 1), state)
+    assert bits == {"Rne": True, "Rnw": True, "Ren": False, "Res": False,
+                    "Rse": True, "Rsw": True, "Rwn": True, "Rws": True}
+    bits = m.routing_bits(node(mesh, 1, 2), state)
+    assert bits["Ren"] is False and bits["Res"] is False
+    bits = m.routing_bits(node(mesh, 2, 3), state)
+    assert bits["Ren"] is True and bits["Res"] is False and bits["Rnw"] is False
+    bits = m.routing_bits(node(mesh, 2, 1), state)
+    assert bits["Res"] is False
+    bits = m.routing_bits(node(mesh, 2, 0), state)
+    assert bits["Res"] is True and bits["Ren"] is False and bits["Rsw"] is False
+    assert m.connectivity(mesh, node(mesh, 0, 0)) == (True, True, False, False)
+    assert m.connectivity(mesh, node(mesh, 3, 3)) == (False, False, True, True)
+
+    moved = m.BeadState.at_rows(mesh, {m.Segment(2, 0, 3): (2, 1)})
+    bits = m.routing_bits(node(mesh, 1, 2), moved)
+    assert bits["Res"] is True and bits["Ren"] is True
+    bits = m.routing_bits(node(mesh, 2, 2), moved)
+    assert bits["Rsw"] is False and bits["Rnw"] is False
+    bits = m.routing_bits(node(mesh, 2, 0), moved)
+    assert bits["Rnw"] is True
+
+
+def test_disabled_neighbor_masks_candidate():
+    mesh = m.Mesh(4, 4)
+    enabled = set(mesh.nodes()) - {node(mesh, 2, 1)}
+    state = m.BeadState.initial(mesh, enabled)
+    ports, found = m.legal(node(mesh, 1, 1), LOCAL, node(mesh, 3, 1), state)
+    assert ports == frozenset() and found == ()
+    ports, found = m.legal(node(mesh, 1, 1), LOCAL, node(mesh, 3, 3), state)
+    assert ports == {NORTH} and [c.port for c in found] == [NORTH]
+    assert m.routing_bits(node(mesh, 1, 1), state)["Res"] is False
+
+
+# Each case: node, input, destination, column-2 beads (None for initial),
+# legal set, and {port: (own turn, neighbor turn and its node)}.
+HAND_CASES = [
+    # North-east from the local port: E needs EN at (2,1), off at the initial beads
+    ((1, 1), LOCAL, (3, 3), None, {NORTH}, {NORTH: (None, None), EAST: (None, (TURN_EN, (2, 1)))}),
+    # Travelling east, destination north-east: EN at (1,2) is off, EN at (2,2) is off
+    ((1, 2), WEST, (3, 3), None, set(), {NORTH: (TURN_EN, None), EAST: (None, (TURN_EN, (2, 2)))}),
+    # Same row needs no bead
+    ((0, 3), LOCAL, (2, 3), None, {EAST}, {EAST: (None, None)}),
+    # Travelling south, destination south-west: SW at (1,1) and at (1,2) both on
+    ((1, 2), NORTH, (0, 0), None, {SOUTH, WEST}, {SOUTH: (None, (TURN_SW, (1, 1))), WEST: (TURN_SW, None)}),
+    # Travelling north, destination north-west: NW at (2,2) and at (2,1) both on
+    ((2, 1), SOUTH, (0, 3), None, {NORTH, WEST}, {NORTH: (None, (TURN_NW, (2, 2))), WEST: (TURN_NW, None)}),
+    # Travelling east, destination south-east: ES only in row 0
+    ((2, 3), WEST, (3, 0), None, set(), {SOUTH: (TURN_ES, None), EAST: (None, (TURN_ES, (3, 3)))}),
+    # South-east from the local port: S needs nothing, E needs ES at (2,1)
+    ((1, 1), LOCAL, (3, 0), None, {SOUTH}, {SOUTH: (None, None), EAST: (None, (TURN_ES, (2, 1)))}),
+    # Destination straight ahead needs no bead
+    ((0, 0), LOCAL, (0, 3), None, {NORTH}, {NORTH: (None, None)}),
+    # Destination here: local port only, whatever the input
+    ((2, 2), SOUTH, (2, 2), None, {LOCAL}, {LOCAL: (None, None)}),
+    ((2, 2), LOCAL, (2, 2), None, {LOCAL}, {LOCAL: (None, None)}),
+    # Never back out of the input: S is dropped when entering from the south
+    ((1, 2), SOUTH, (3, 0), None, set(), {EAST: (None, (TURN_ES, (2, 2)))}),
+    # Column 2 with cw at row 2 and ccw at row 1
+    ((1, 2), LOCAL, (2, 0), (2, 1), {EAST, SOUTH}, {EAST: (None, (TURN_ES, (2, 2))), SOUTH: (None, None)}),
+    ((2, 2), WEST, (2, 0), (2, 1), {SOUTH}, {SOUTH: (TURN_ES, None)}),
+    ((2, 1), NORTH, (0, 1), (2, 1), set(), {WEST: (TURN_SW, None)}),
+    ((2, 3), NORTH, (1, 1), (2, 1), {SOUTH, WEST}, {SOUTH: (None, (TURN_SW, (2, 2))), WEST: (TURN_SW, None)}),
+    ((2, 1), SOUTH, (1, 3), (2, 1), {WEST}, {NORTH: (None, (TURN_NW, (2, 2))), WEST: (TURN_NW, None)}),
+    ((2, 0), SOUTH, (1, 3), (2, 1), {NORTH, WEST}, {NORTH: (None, (TURN_NW, (2, 1))), WEST: (TURN_NW, None)}),
+    ((1, 0), LOCAL, (3, 2), (2, 1), {NORTH}, {NORTH: (None, None), EAST: (None, (TURN_EN, (2, 0)))}),
+    ((1, 1), LOCAL, (3, 2), (2, 1), {NORTH, EAST}, {NORTH: (None, None), EAST: (None, (TURN_EN, (2, 1)))}),
+]
+
+
+@pytest.mark.parametrize("case", HAND_CASES, ids=lambda case: f"{case[0]}-{m.PORT_NAMES[case[1]]}-{case[2]}")
+def test_legal_by_hand(case):
+    (x, y), in_port, (dst_x, dst_y), column2, expected, dependencies = case
+    mesh = m.Mesh(4, 4)
+    rows = {} if column2 is None else {m.Segment(2, 0, 3): column2}
+    state = m.BeadState.at_rows(mesh, rows)
+    here = node(mesh, x, y)
+    ports, found = m.legal(here, in_port, node(mesh, dst_x, dst_y), state)
+    print(f"{mesh.name(here)} in {m.PORT_NAMES[in_port]}: " + ", ".join(str(c) for c in found))
+    assert ports == frozenset(expected)
+
+    # Compare every candidate and what it depends on
+    assert {candidate.port for candidate in found} == set(dependencies)
+    for candidate in found:
+        own_turn, neighbor = dependencies[candidate.port]
+        assert candidate.own == (None if own_turn is None else (here, own_turn))
+        if neighbor is None:
+            assert candidate.neighbor is None
+        else:
+            turn, (neighbor_x, neighbor_y) = neighbor
+            assert candidate.neighbor == (node(mesh, neighbor_x, neighbor_y), turn)
+
+
+def test_candidate_sides():
+    mesh = m.Mesh(4, 4)
+    state = m.BeadState.initial(mesh)
+    sides = {}
+    for here, in_port, dst in [((1, 1), LOCAL, (3, 3)), ((1, 1), LOCAL, (3, 0)),
+                               ((1, 1), LOCAL, (0, 3)), ((1, 1), LOCAL, (0, 0))]:
+        _, found = m.legal(node(mesh, *here), in_port, node(mesh, *dst), state)
+        for candidate in found:
+            if candidate.neighbor is not None:
+                sides[(candidate.port, candidate.neighbor[1])] = candidate.side
+    assert sides == {(EAST, TURN_EN): "left", (EAST, TURN_ES): "right",
+                     (NORTH, TURN_NW): "left", (SOUTH, TURN_SW): "right"}
+
+
+def test_legal_follows_any_state(request):
+    rng = seeded(request)
+    mesh = m.Mesh(4, 4)
+    for _ in range(50):
+        state = m.BeadState(mesh)
+        for turn_views in (state.cw, state.ccw):
+            for here in mesh.nodes():
+                turn_views[here] = rng.choice((m.BEAD_BELOW, m.BEAD_HERE, m.BEAD_ABOVE))
+        masks = m.legal_table(state)
+        for here, in_port, dst in itertools.product(mesh.nodes(), m.PORTS, mesh.nodes()):
+            ports, found = m.legal(here, in_port, dst, state)
+            assert m.mask_of(ports) == masks[m.entry_index(mesh, here, in_port, dst)]
+            assert ports == {c.port for c in found if c.permitted(state)}
+
+
+# ---------------------------------------------------------------------------
+# Deadlock freedom and reachability without faults
+# ---------------------------------------------------------------------------
+
+
+@pytest.mark.parametrize("cols,rows", SQUARE_SIZES + [(12, 8)], ids=lambda v: str(v))
+def test_initial_beads(cols, rows):
+    mesh = m.Mesh(cols, rows)
+    check_both(mesh, m.BeadState.initial(mesh), max_hops=cols + rows - 2)
+    print(f"{cols}x{rows}: initial beads deadlock-free and reachable")
+
+
+def _live_entries(mesh, here):
+    """Entries that a walk can reach: the input faces a neighbor or is local."""
+    return [
+        (in_port, dst)
+        for in_port in m.PORTS
+        for dst in mesh.nodes()
+        if in_port == LOCAL or mesh.neighbor(here, in_port) is not None
+    ]
+
+
+_PLACEMENT_JOBS = {}
+
+
+def _check_placement_group(keys):
+    mesh, tables = _PLACEMENT_JOBS["mesh"], _PLACEMENT_JOBS["tables"]
+    for key in keys:
+        masks = list(itertools.chain.from_iterable(tables[position][part] for position, part in enumerate(key)))
+        route = m.route_fn_from_table(mesh, masks)
+        for check in (m.check_deadlock_free, m.check_reachable):
+            ok, witness = check(mesh, None, route)
+            if not ok:
+                return key, f"{check.__name__}: {witness}"
+    return None
+
+
+def test_every_placement_4x4():
+    mesh = m.Mesh(4, 4)
+    columns = m.segments(mesh)
+    placements = list(itertools.product(range(4), range(4)))
+    started = time.monotonic()
+
+    # Find the columns whose beads each node's live entries depend on
+    static = m.static_table(mesh, frozenset(mesh.nodes()))
+    depends = []
+    for here in mesh.nodes():
+        used = set()
+        for in_port, dst in _live_entries(mesh, here):
+            for candidate in static[m.entry_index(mesh, here, in_port, dst)]:
+                for pair in (candidate.own, candidate.neighbor):
+                    if pair is not None:
+                        used.add(mesh.coord(pair[0])[0])
+        depends.append(tuple(sorted(used)))
+    assert all(set(cols) <= {mesh.coord(here)[0], mesh.coord(here)[0] + 1} for here, cols in enumerate(depends))
+
+    # Tabulate each node's masks for every placement of the columns it depends on
+    tables = []
+    part_of = []
+    for here in mesh.nodes():
+        first = m.entry_index(mesh, here, 0, 0)
+        entries = static[first:first + m.NUM_PORTS * mesh.tiles]
+        live = [m.entry_index(mesh, here, in_port, dst) - first for in_port, dst in _live_entries(mesh, here)]
+        parts, ids, by_live = [], {}, {}
+        for choice in itertools.product(placements, repeat=len(depends[here])):
+            state = m.BeadState.at_rows(mesh, {columns[col]: rows for col, rows in zip(depends[here], choice)})
+            masks = [m.mask_of(c.port for c in found if c.permitted(state)) for found in entries]
+            live_key = tuple(masks[index] for index in live)
+            if live_key not in by_live:
+                by_live[live_key] = len(parts)
+                parts.append(masks)
+            ids[choice] = by_live[live_key]
+        tables.append(parts)
+        part_of.append(ids)
+
+    # Reduce the joint placements to distinct routing functions
+    distinct = set()
+    for joint in itertools.product(placements, repeat=mesh.cols):
+        distinct.add(tuple(part_of[here][tuple(joint[col] for col in depends[here])] for here in mesh.nodes()))
+    print(f"4x4: {len(placements) ** mesh.cols} placements, {len(distinct)} distinct routing functions")
+    assert len(distinct) >= len(placements) ** (mesh.cols - 1)
+
+    # Check every distinct routing function
+    _PLACEMENT_JOBS.update(mesh=mesh, tables=tables)
+    keys = sorted(distinct)
+    workers = max(1, min(8, len(os.sched_getaffinity(0))))
+    groups = [keys[start::workers * 4] for start in range(workers * 4)]
+    if workers > 1:
+        with ProcessPoolExecutor(workers, mp_context=multiprocessing.get_context("fork")) as pool:
+            results = list(pool.map(_check_placement_group, groups))
+    else:
+        results = [_check_placement_group(group) for group in groups]
+    failures = [result for result in results if result is not None]
+    print(f"4x4: checked in {time.monotonic() - started:.1f} s on {workers} processes")
+    assert not failures, failures[0][1]
+
+
+def test_random_placements_12x8(request):
+    rng = seeded(request)
+    mesh = m.Mesh(12, 8)
+    for trial in range(12):
+        rows = {segment: (rng.randrange(8), rng.randrange(8)) for segment in m.segments(mesh)}
+        state = m.BeadState.at_rows(mesh, rows)
+        check_both(mesh, state, max_hops=18)
+        print(f"12x8 placement {trial}: ok")
+
+
+def test_bead_moves_4x4():
+    mesh = m.Mesh(4, 4)
+    checked = 0
+    for segment in m.segments(mesh):
+        for cw_row, ccw_row in itertools.product(range(4), range(4)):
+            state = m.BeadState.at_rows(mesh, {segment: (cw_row, ccw_row)})
+            for bead, step in (("cw", 1), ("cw", -1), ("ccw", 1), ("ccw", -1)):
+                row = (cw_row if bead == "cw" else ccw_row) + step
+                if not 0 <= row < 4:
+                    with pytest.raises(ValueError):
+                        m.move_bead(state, segment, bead, step)
+                    continue
+                fenced, committed, settled = m.move_bead(state, segment, bead, step)
+                assert settled.rows_of(segment) == ((row, ccw_row) if bead == "cw" else (cw_row, row))
+                for stage in (fenced, committed):
+                    check_both(mesh, stage, max_hops=6)
+                    checked += 1
+    print(f"4x4: {checked} intermediate migration states checked")
+
+
+def test_migration_withdraws_one_turn():
+    mesh = m.Mesh(4, 4)
+    segment = m.Segment(1, 0, 3)
+    state = m.BeadState.at_rows(mesh, {segment: (1, 2)})
+    low, high = node(mesh, 1, 1), node(mesh, 1, 2)
+
+    fenced, committed, settled = m.move_bead(state, segment, "cw", 1)
+    assert fenced.perm(low, TURN_SW) and not fenced.exported(low, TURN_SW)
+    assert not committed.perm(low, TURN_SW) and committed.perm(low, TURN_ES)
+    assert not committed.perm(high, TURN_ES)
+    assert settled.perm(high, TURN_ES) and settled.perm(high, TURN_SW)
+
+    fenced, committed, settled = m.move_bead(state, segment, "ccw", -1)
+    assert fenced.perm(high, TURN_NW) and not fenced.exported(high, TURN_NW)
+    assert not committed.perm(high, TURN_NW) and committed.perm(high, TURN_EN)
+    assert not committed.perm(low, TURN_EN)
+    assert settled.perm(low, TURN_EN) and settled.perm(low, TURN_NW)
+
+
+# ---------------------------------------------------------------------------
+# The checks can fail
+# ---------------------------------------------------------------------------
+
+
+def _assert_cycle_is_closed(mesh, witness):
+    assert witness.kind == "cycle" and len(witness.path) >= 4
+    for position, (here, port, _) in enumerate(witness.path):
+        following = witness.path[(position + 1) % len(witness.path)][0]
+        assert mesh.neighbor(here, port) == following
+
+
+def test_right_boundary_cw_closes_cycle():
+    mesh = m.Mesh(4, 4)
+    state = m.BeadState.initial(mesh)
+
+    # Give column 2 a second cw bead at the top, so ES at (2,2) sits above SW at (2,1)
+    state.cw[node(mesh, 2, 2)] = m.BEAD_ABOVE
+    state.cw[node(mesh, 2, 3)] = m.BEAD_HERE
+    assert state.perm(node(mesh, 2, 2), TURN_ES) and state.perm(node(mesh, 2, 1), TURN_SW)
+
+    ok, witness = m.check_deadlock_free(mesh, None, m.make_route_fn(state))
+    print(witness)
+    assert not ok
+    _assert_cycle_is_closed(mesh, witness)
+    assert (node(mesh, 2, 2), SOUTH) in [(here, port) for here, port, _ in witness.path]
+
+
+def test_right_boundary_ccw_closes_cycle():
+    mesh = m.Mesh(4, 4)
+    state = m.BeadState.initial(mesh)
+
+    # Give column 2 a second ccw bead at the bottom, so EN at (2,1) sits below NW at (2,2)
+    state.ccw[node(mesh, 2, 1)] = m.BEAD_BELOW
+    state.ccw[node(mesh, 2, 0)] = m.BEAD_HERE
+    assert state.perm(node(mesh, 2, 1), TURN_EN) and state.perm(node(mesh, 2, 2), TURN_NW)
+
+    ok, witness = m.check_deadlock_free(mesh, None, m.make_route_fn(state))
+    print(witness)
+    assert not ok
+    _assert_cycle_is_closed(mesh, witness)
+    assert (node(mesh, 2, 1), NORTH) in [(here, port) for here, port, _ in witness.path]
+
+
+def _productive(mesh, here, dst):
+    x, y = mesh.coord(here)
+    dst_x, dst_y = mesh.coord(dst)
+    ports = set()
+    if dst_y > y:
+        ports.add(NORTH)
+    if dst_y < y:
+        ports.add(SOUTH)
+    if dst_x > x:
+        ports.add(EAST)
+    if dst_x < x:
+        ports.add(WEST)
+    return ports
+
+
+def test_xy_routing_passes():
+    mesh = m.Mesh(5, 4)
+
+    def xy(here, in_port, dst):
+        if here == dst:
+            return {LOCAL}
+        ports = _productive(mesh, here, dst)
+        horizontal = ports & {EAST, WEST}
+        return horizontal or ports
+
+    assert m.check_deadlock_free(mesh, None, xy) == (True, None)
+    assert m.check_reachable(mesh, None, xy, max_hops=7) == (True, None)
+    ok, witness = m.check_reachable(mesh, None, xy, max_hops=6)
+    assert not ok and witness.kind == "path too long"
+
+
+def test_fully_adaptive_deadlocks():
+    mesh = m.Mesh(2, 2)
+
+    def adaptive(here, in_port, dst):
+        return {LOCAL} if here == dst else _productive(mesh, here, dst)
+
+    ok, witness = m.check_deadlock_free(mesh, None, adaptive)
+    print(witness)
+    assert not ok
+    _assert_cycle_is_closed(mesh, witness)
+    assert m.check_reachable(mesh, None, adaptive) == (True, None)
+
+
+def test_reachability_failures():
+    mesh = m.Mesh(3, 3)
+    good = m.make_route_fn(m.BeadState.initial(mesh))
+    centre = node(mesh, 1, 1)
+
+    # Break one reachable state per kind: (node, input, destination) and its outputs
+    corner = node(mesh, 2, 2)
+    faults = {
+        "dead end": ((centre, WEST, node(mesh, 2, 1)), set()),
+        "180-degree turn": ((centre, WEST, node(mesh, 2, 1)), {WEST}),
+        "ejects away from destination": ((centre, WEST, node(mesh, 2, 1)), {LOCAL}),
+        "leaves the mesh": ((corner, LOCAL, node(mesh, 2, 0)), {EAST}),
+        "passes destination": ((corner, LOCAL, corner), {LOCAL, SOUTH}),
+    }
+
+    def broken(kind):
+        where, outputs = faults[kind]
+
+        def route(here, in_port, dst):
+            return outputs if (here, in_port, dst) == where else good(here, in_port, dst)
+        return route
+
+    for kind in faults:
+        ok, witness = m.check_reachable(mesh, None, broken(kind))
+        print(witness)
+        assert not ok and witness.kind == kind
+        assert witness.path[0][1] == LOCAL
+
+    # Route the centre's own packets into a disabled neighbor
+    enabled = set(mesh.nodes()) - {node(mesh, 2, 1)}
+    around = m.make_route_fn(m.BeadState.initial(mesh, enabled))
+
+    def into_disabled(here, in_port, dst):
+        if here == centre and in_port == LOCAL and dst != centre:
+            return {EAST}
+        return around(here, in_port, dst)
+
+    ok, witness = m.check_reachable(mesh, enabled, into_disabled)
+    print(witness)
+    assert not ok and witness.kind == "enters a disabled node"
+    assert witness.path == [(centre, LOCAL)]
+
+
+def test_livelock_found():
+    mesh = m.Mesh(3, 3)
+    good = m.make_route_fn(m.BeadState.initial(mesh))
+    centre = node(mesh, 1, 1)
+    ring = {(0, 0): NORTH, (0, 1): NORTH, (0, 2): EAST, (1, 2): EAST,
+            (2, 2): SOUTH, (2, 1): SOUTH, (2, 0): WEST, (1, 0): WEST}
+
+    def circling(here, in_port, dst):
+        if dst == centre and here != centre:
+            return {ring[mesh.coord(here)]}
+        return good(here, in_port, dst)
+
+    ok, witness = m.check_reachable(mesh, None, circling)
+    print(witness)
+    assert not ok and witness.kind == "livelock"
+    assert witness.path[-1] in witness.path[:-1]
+
+
+# ---------------------------------------------------------------------------
+# Throughput bound
+# ---------------------------------------------------------------------------
+
+
+def test_bisection_bound():
+    assert round(m.bisection_bound(m.Mesh(12, 8)), 3) == 0.330
+    assert m.bisection_bound(m.Mesh(4, 4)) == pytest.approx(4 * 15 / 64)
+    assert m.bisection_bound(m.Mesh(4, 2)) == pytest.approx(2 * 7 / 16)
+    mesh = m.Mesh(4, 2)
+    enabled = set(mesh.nodes()) - {node(mesh, 1, 0)}
+    assert m.bisection_bound(mesh, enabled) == pytest.approx(1 * 6 / 12)
+
+
+# ---------------------------------------------------------------------------
+# Table generator
+# ---------------------------------------------------------------------------
+
+
+def test_gen_tables(tmp_path):
+    out = tmp_path / "tables"
+    result = subprocess.run(
+        [sys.executable, os.path.join(HERE, "gen_tables.py"), "--cols", "2", "--rows", "2", "--out", str(out)],
+        capture_output=True, text=True, check=False,
+    )
+    print(result.stdout)
+    assert result.returncode == 0, result.stderr
+    lines = (out / "legal.hex").read_text().splitlines()
+    assert len(lines) == 2 * 2 * 5 * 2 * 2
+    assert all(len(line) == 2 and int(line, 16) < 32 for line in lines)
+
+    # Spot entries worked by hand, index (node*5 + in_port)*4 + dst
+    assert lines[(0 * 5 + LOCAL) * 4 + 3] == "01"
+    assert lines[(3 * 5 + SOUTH) * 4 + 0] == "08"
+    assert lines[(2 * 5 + LOCAL) * 4 + 1] == "04"
+    assert lines[(1 * 5 + NORTH) * 4 + 1] == "10"
+    assert "gen_tables.py --cols 2 --rows 2" in (out / "legal.txt").read_text()
+
+    # Compare the default size against the model
+    out = tmp_path / "default"
+    assert subprocess.run([sys.executable, os.path.join(HERE, "gen_tables.py"), "--cols", "12", "--rows", "8",
+                           "--out", str(out)], capture_output=True, check=False).returncode == 0
+    mesh = m.Mesh(12, 8)
+    expected = m.legal_table(m.BeadState.initial(mesh))
+    assert [int(line, 16) for line in (out / "legal.hex").read_text().splitlines()] == expected
+
+
+def test_gen_tables_rejects_bad_size(tmp_path):
+    result = subprocess.run(
+        [sys.executable, os.path.join(HERE, "gen_tables.py"), "--cols", "17", "--rows", "2", "--out", str(tmp_path)],
+        capture_output=True, text=True, check=False,
+    )
+    assert result.returncode == 2 and "cols=17" in result.stderr
