@@ -112,9 +112,12 @@ bk_route
   candidates are masked by the own-node permission of the turn that each
   candidate makes (``perm_i``, unless forced) and by the neighbor LBDR bits
   (``nbr_left_i``, ``nbr_right_i``). Among the remaining legal outputs the one
-  with the larger ``credit_cnt_i`` wins, and ``tie_i`` breaks a tie. The
-  choice is kept in a register while it stays legal and until ``grant_i``,
-  and dropped at once when it becomes illegal. ``req_o`` is one-hot or zero.
+  with the larger ``credit_cnt_i`` wins. Among outputs with equal largest
+  counts, ``tie_i`` high picks the lowest port index and ``tie_i`` low the
+  highest. The choice is kept in a register while ``ra_valid_i`` stays high,
+  the choice stays legal and no ``grant_i`` has come. It is dropped when
+  ``ra_valid_i`` falls, and replaced in the same cycle when it becomes
+  illegal. ``req_o`` is one-hot or zero.
   An offered head with an empty legal set fires an assertion.
 
 bk_alloc
@@ -123,7 +126,11 @@ bk_alloc
   tail pops this cycle (``req_next_i`` and ``tail_pop_i`` high). An output may
   be granted when it is unlocked or its holder's tail pops this cycle.
   ``grant_o[in]`` is high in the cycle of an effective grant. The pointer of
-  an arbiter moves past the granted input. ``in_locked_o`` is the OR of each
+  an arbiter starts at input 0 after reset and moves to just past the granted
+  input. So an input that requests one output in every cycle is granted it
+  within four grants of that output to other inputs. The count restarts when
+  the route drops its choice for another output, and a request for the head
+  behind a tail counts only in cycles where that tail pops. ``in_locked_o`` is the OR of each
   row of ``lock_o``.
 
 bk_xbar_out
