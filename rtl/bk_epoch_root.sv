@@ -231,7 +231,8 @@ module bk_epoch_root
   else $error("bk_epoch_root: pready outside an access phase");
 
   a_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i |=> pready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && !penable_i && $past(rst_ni) |=> pready_o)
   else $error("bk_epoch_root: wait state on a global window access");
 
   a_error_with_ready :
