@@ -48,11 +48,6 @@ module bk_noc
     $error("bk_noc: FIFO_DEPTH must lie in 2 to 16");
   end
 
-  localparam int unsigned NORTH = int'(PORT_NORTH);
-  localparam int unsigned EAST  = int'(PORT_EAST);
-  localparam int unsigned SOUTH = int'(PORT_SOUTH);
-  localparam int unsigned WEST  = int'(PORT_WEST);
-
   logic rst_n;
 
   link_ctl_t  [TILES-1:0][NUM_DIRS-1:0]             link_in_ctl;

@@ -25,6 +25,12 @@ package bk_pkg;
     PORT_LOCAL = 3'd4
   } port_e;
 
+  // Direction indices of per-direction vectors
+  localparam int unsigned NORTH = int'(PORT_NORTH);
+  localparam int unsigned EAST  = int'(PORT_EAST);
+  localparam int unsigned SOUTH = int'(PORT_SOUTH);
+  localparam int unsigned WEST  = int'(PORT_WEST);
+
   // Packet header in the low bits of the head flit
   localparam int unsigned HEAD_W = 32;
   localparam int unsigned LEN_W = 5;

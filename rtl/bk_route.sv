@@ -74,10 +74,10 @@ module bk_route
   always_comb begin
     wr_route_o                              = '0;
     wr_route_o.cand                         = cand;
-    wr_route_o.need_left[int'(PORT_EAST)]   = cand[PORT_EAST] && dst_north;
-    wr_route_o.need_right[int'(PORT_EAST)]  = cand[PORT_EAST] && dst_south;
-    wr_route_o.need_left[int'(PORT_NORTH)]  = cand[PORT_NORTH] && dst_west;
-    wr_route_o.need_right[int'(PORT_SOUTH)] = cand[PORT_SOUTH] && dst_west;
+    wr_route_o.need_left[EAST]   = cand[PORT_EAST] && dst_north;
+    wr_route_o.need_right[EAST]  = cand[PORT_EAST] && dst_south;
+    wr_route_o.need_left[NORTH]  = cand[PORT_NORTH] && dst_west;
+    wr_route_o.need_right[SOUTH] = cand[PORT_SOUTH] && dst_west;
   end
 
   // Collect record valid bits
