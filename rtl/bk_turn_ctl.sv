@@ -1,0 +1,154 @@
+// Bead state and turn permissions
+
+module bk_turn_ctl
+  import bk_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 init_i,
+  input  bead_pos_e            cw_init_i,
+  input  bead_pos_e            ccw_init_i,
+  output logic [NUM_TURNS-1:0] perm_o,
+  output logic [NUM_DIRS-1:0]  exp_left_o,
+  output logic [NUM_DIRS-1:0]  exp_right_o
+);
+
+  // Reset parks cw below and ccw above every node, which forbids ES and EN
+  // everywhere. That is acyclic on its own and a subset of every initial placement.
+  localparam bead_pos_e CW_RESET = BEAD_BELOW;
+  localparam bead_pos_e CCW_RESET = BEAD_ABOVE;
+
+  bead_pos_e                 cw_d;
+  bead_pos_e                 cw_q;
+  bead_pos_e                 ccw_d;
+  bead_pos_e                 ccw_q;
+  logic      [NUM_TURNS-1:0] perm_d;
+  logic      [NUM_TURNS-1:0] perm_q;
+  logic      [NUM_DIRS-1:0]  exp_left_d;
+  logic      [NUM_DIRS-1:0]  exp_left_q;
+  logic      [NUM_DIRS-1:0]  exp_right_d;
+  logic      [NUM_DIRS-1:0]  exp_right_q;
+
+  // Turns permitted by a bead placement
+  function automatic logic [NUM_TURNS-1:0] bead_perm(input bead_pos_e cw, input bead_pos_e ccw);
+    logic [NUM_TURNS-1:0] allowed;
+    allowed[TURN_ES] = (cw == BEAD_HERE) || (cw == BEAD_ABOVE);
+    allowed[TURN_SW] = (cw == BEAD_HERE) || (cw == BEAD_BELOW);
+    allowed[TURN_EN] = (ccw == BEAD_HERE) || (ccw == BEAD_BELOW);
+    allowed[TURN_NW] = (ccw == BEAD_HERE) || (ccw == BEAD_ABOVE);
+    return allowed;
+  endfunction
+
+  // Left turns by arrival side (SE, WS, NW, EN)
+  function automatic logic [NUM_DIRS-1:0] export_left(input logic en, input logic nw);
+    logic [NUM_DIRS-1:0] left;
+    left        = '1;
+    left[WEST]  = en;
+    left[SOUTH] = nw;
+    return left;
+  endfunction
+
+  // Right turns by arrival side (SW, WN, NE, ES)
+  function automatic logic [NUM_DIRS-1:0] export_right(input logic es, input logic sw);
+    logic [NUM_DIRS-1:0] right;
+    right        = '1;
+    right[WEST]  = es;
+    right[NORTH] = sw;
+    return right;
+  endfunction
+
+  localparam logic [NUM_TURNS-1:0] PERM_RESET = bead_perm(CW_RESET, CCW_RESET);
+
+  // Load the beads
+  always_comb begin
+    cw_d  = cw_q;
+    ccw_d = ccw_q;
+    if (init_i) begin
+      cw_d  = cw_init_i;
+      ccw_d = ccw_init_i;
+    end
+  end
+
+  // Derive permissions from the next bead state
+  assign perm_d = bead_perm(cw_d, ccw_d);
+
+  // Export the turns a packet from each neighbor could take here
+  assign exp_left_d  = export_left(perm_d[TURN_EN], perm_d[TURN_NW]);
+  assign exp_right_d = export_right(perm_d[TURN_ES], perm_d[TURN_SW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cw_q        <= CW_RESET;
+      ccw_q       <= CCW_RESET;
+      perm_q      <= PERM_RESET;
+      exp_left_q  <= export_left(PERM_RESET[TURN_EN], PERM_RESET[TURN_NW]);
+      exp_right_q <= export_right(PERM_RESET[TURN_ES], PERM_RESET[TURN_SW]);
+    end else begin
+      cw_q        <= cw_d;
+      ccw_q       <= ccw_d;
+      perm_q      <= perm_d;
+      exp_left_q  <= exp_left_d;
+      exp_right_q <= exp_right_d;
+    end
+  end
+
+  assign perm_o      = perm_q;
+  assign exp_left_o  = exp_left_q;
+  assign exp_right_o = exp_right_q;
+
+  // Bead encodings
+  a_init_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_i |-> (cw_init_i inside {BEAD_BELOW, BEAD_HERE, BEAD_ABOVE})
+            && (ccw_init_i inside {BEAD_BELOW, BEAD_HERE, BEAD_ABOVE}))
+  else $error("bk_turn_ctl: illegal initial bead position");
+
+  a_bead_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cw_q inside {BEAD_BELOW, BEAD_HERE, BEAD_ABOVE})
+    && (ccw_q inside {BEAD_BELOW, BEAD_HERE, BEAD_ABOVE}))
+  else $error("bk_turn_ctl: illegal bead state");
+
+  // Permissions and exports follow the beads
+  a_perm_follows_beads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_o == bead_perm(cw_q, ccw_q))
+  else $error("bk_turn_ctl: permissions %b disagree with beads cw %s ccw %s",
+               perm_o, cw_q.name(), ccw_q.name());
+
+  a_exp_follows_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    exp_left_o[WEST] == perm_o[TURN_EN]
+    && exp_right_o[WEST] == perm_o[TURN_ES]
+    && exp_right_o[NORTH] == perm_o[TURN_SW]
+    && exp_left_o[SOUTH] == perm_o[TURN_NW]
+    && exp_left_o[NORTH] && exp_right_o[SOUTH]
+    && exp_left_o[EAST] && exp_right_o[EAST])
+  else $error("bk_turn_ctl: exported bits left %b right %b disagree with permissions %b",
+               exp_left_o, exp_right_o, perm_o);
+
+  // Right-boundary invariant at this node
+  a_cw_pair_at_bead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (perm_o[TURN_ES] && perm_o[TURN_SW]) |-> (cw_q == BEAD_HERE))
+  else $error("bk_turn_ctl: ES and SW both permitted away from the cw bead");
+
+  a_ccw_pair_at_bead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (perm_o[TURN_EN] && perm_o[TURN_NW]) |-> (ccw_q == BEAD_HERE))
+  else $error("bk_turn_ctl: EN and NW both permitted away from the ccw bead");
+
+  a_cw_one_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_o[TURN_ES] || perm_o[TURN_SW])
+  else $error("bk_turn_ctl: neither ES nor SW permitted");
+
+  a_ccw_one_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_o[TURN_EN] || perm_o[TURN_NW])
+  else $error("bk_turn_ctl: neither EN nor NW permitted");
+
+  // Beads move only on init
+  a_beads_static :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !init_i |=> $stable(cw_q) && $stable(ccw_q))
+  else $error("bk_turn_ctl: bead moved without init");
+
+endmodule
