@@ -1,0 +1,14 @@
+bk_pkg.sv
+bk_rst_sync.sv
+bk_lfsr.sv
+bk_in_port.sv
+bk_route.sv
+bk_alloc.sv
+bk_xbar_out.sv
+bk_turn_ctl.sv
+bk_region.sv
+bk_ingress.sv
+bk_epoch.sv
+bk_epoch_root.sv
+bk_router.sv
+bk_noc.sv
