@@ -1,0 +1,28 @@
+# Synthesis lint
+
+ELAB_TOP    ?= bk_noc
+ELAB_LIST   ?= $(NOC_LIST)
+ELAB_BUILDS ?= $(BUILDS)
+ELAB_DIR    ?= $(BUILD)/elab
+
+# Refuse latches, loops, undriven and multiply driven nets, also in logic that
+# no output reads, and every guess of the reader. Assertions are not built here,
+# so the note on each dropped one (GUESS-109) stays a warning.
+ELAB_RULES ?= --rules chip --no-latches --portable
+ELAB_GUESS ?= --no-guess --allow GUESS-109
+
+ELAB_TARGETS := $(addprefix elab-,$(ELAB_BUILDS))
+
+.PHONY: elab $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+	@test -n "$(ELAB_TARGETS)" || { echo "elab: no builds to check"; exit 1; }
+
+$(ELAB_TARGETS): elab-%:
+	@test -n "$(PARAMS_$*)" || { echo "elab: no parameters for build '$*'"; exit 1; }
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab: gatesyn lint $(ELAB_TOP) ($*: $(PARAMS_$*))"
+	@gatesyn $(ELAB_GUESS) lint --top $(ELAB_TOP) $(ELAB_RULES) -F $(ELAB_LIST) \
+	  $(addprefix -G ,$(PARAMS_$*)) > $(ELAB_DIR)/$*.log 2>&1 \
+	  || { grep -v 'GUESS-109' $(ELAB_DIR)/$*.log; echo "elab: $* FAILED"; exit 1; }
+	@echo "elab: $* clean"

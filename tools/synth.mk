@@ -1,0 +1,69 @@
+# Synthesis targets
+
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR  ?= $(SYNTH_PLATFORM)/lib/NLDM
+
+# Slow corner, regular threshold voltage, NLDM tables
+SYNTH_LIBS ?= \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+SYNTH_LEFS ?= \
+  $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+  $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+SYNTH_RC       ?= $(SYNTH_PLATFORM)/setRC.tcl
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TIE_HIGH ?= TIEHIx1_ASAP7_75t_R H
+SYNTH_TIE_LOW  ?= TIELOx1_ASAP7_75t_R L
+SYNTH_RESET    ?= rst_ni
+SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_EFFORT   ?= medium
+SYNTH_DIR      ?= $(BUILD)/synth
+
+# Modules built once and kept in the mesh netlist, as they are laid out
+SYNTH_NOC_KEEP ?= bk_router
+
+# Parameter set of each top, named as in BUILDS
+SYNTH_ROUTER_BUILD ?= default
+SYNTH_NOC_BUILD    ?= default
+
+SYNTH_SCRIPT := tools/synth.tcl
+
+# Run one synthesis: top, file list, SDC, build name, kept modules
+define synth_run
+	@test -n "$(PARAMS_$(4))" || { echo "synth: no parameters for build '$(4)'"; exit 1; }
+	@for f in $(SYNTH_LIBS) $(SYNTH_LEFS) $(SYNTH_RC); do \
+	  test -f $$f || { echo "synth: missing $$f (is FLOW_HOME set?)"; exit 1; }; \
+	done
+	@mkdir -p $(SYNTH_DIR)/$(1)-$(4)
+	@echo "synth: $(1) ($(4): $(PARAMS_$(4)))"
+	@set -o pipefail; gatesyn $(SYNTH_SCRIPT) \
+	  top=$(1) \
+	  list=$(2) \
+	  sdc=$(3) \
+	  out=$(SYNTH_DIR)/$(1)-$(4) \
+	  libs="$(SYNTH_LIBS)" \
+	  lefs="$(SYNTH_LEFS)" \
+	  rc=$(SYNTH_RC) \
+	  reset=$(SYNTH_RESET) \
+	  keep="$(5)" \
+	  params="$(PARAMS_$(4))" \
+	  dont_use="$(SYNTH_DONT_USE)" \
+	  tie_high="$(SYNTH_TIE_HIGH)" \
+	  tie_low="$(SYNTH_TIE_LOW)" \
+	  threads=$(SYNTH_THREADS) \
+	  effort=$(SYNTH_EFFORT) \
+	  2>&1 | tee $(SYNTH_DIR)/$(1)-$(4)/synth.log
+endef
+
+.PHONY: synth synth-router synth-noc
+
+synth: synth-noc
+
+synth-router:
+	$(call synth_run,bk_router,$(ROUTER_LIST),syn/bk_router.sdc,$(SYNTH_ROUTER_BUILD))
+
+synth-noc:
+	$(call synth_run,bk_noc,$(NOC_LIST),syn/bk_noc.sdc,$(SYNTH_NOC_BUILD),$(SYNTH_NOC_KEEP))
