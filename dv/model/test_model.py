@@ -13,6 +13,7 @@ from concurrent.futures import ProcessPoolExecutor
 import pytest
 
 import bk_model as m
+import gen_tables
 from bk_model import EAST, LOCAL, NORTH, SOUTH, WEST, TURN_EN, TURN_ES, TURN_NW, TURN_SW
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -589,6 +590,73 @@ def test_gen_tables(tmp_path):
     mesh = m.Mesh(12, 8)
     expected = m.legal_table(m.BeadState.initial(mesh))
     assert [int(line, 16) for line in (out / "legal.hex").read_text().splitlines()] == expected
+
+
+# Neighbor bit that carries each LBDR permission, by direction and turn
+SIDE_OF = {(NORTH, TURN_NW): "left", (EAST, TURN_EN): "left", (EAST, TURN_ES): "right", (SOUTH, TURN_SW): "right"}
+
+
+class BitState:
+    """Bead state seen by one node as raw perm_i, nbr_left_i and nbr_right_i bits."""
+
+    def __init__(self, mesh, node, perm, left, right):
+        self.mesh = mesh
+        self.node = node
+        self.bits = {"perm": perm, "left": left, "right": right}
+
+    def perm(self, node, turn):
+        assert node == self.node
+        return bool(self.bits["perm"] >> turn & 1)
+
+    def exported(self, node, turn):
+        port = next(port for port in m.DIRECTIONS if self.mesh.neighbor(self.node, port) == node)
+        return bool(self.bits[SIDE_OF[(port, turn)]] >> port & 1)
+
+
+def test_route_words_follow_candidates(request):
+    rng = seeded(request)
+    for cols, rows in ((4, 4), (12, 8)):
+        mesh = m.Mesh(cols, rows)
+        table = m.static_table(mesh, frozenset(mesh.nodes()))
+        for _ in range(20000):
+            here, in_port, dst = rng.randrange(mesh.tiles), rng.choice(m.PORTS), rng.randrange(mesh.tiles)
+            found = table[m.entry_index(mesh, here, in_port, dst)]
+            word = gen_tables.route_word(found)
+            perm, left, right = rng.randrange(16), rng.randrange(16), rng.randrange(16)
+            state = BitState(mesh, here, perm, left, right)
+            expected = m.mask_of(c.port for c in found if c.permitted(state))
+            assert gen_tables.legal_of_words(word, perm, left, right) == expected
+            assert word >> gen_tables.ROUTE_CAND & 0x1F == m.mask_of(c.port for c in found)
+
+
+def test_missing_neighbor_only_removes_its_candidate(request):
+    rng = seeded(request)
+    for cols, rows in ((4, 4), (12, 8)):
+        mesh = m.Mesh(cols, rows)
+        for _ in range(200):
+            enabled = {here for here in mesh.nodes() if rng.random() < 0.8}
+            here = rng.choice(sorted(enabled))
+            for in_port, dst in itertools.product(m.PORTS, enabled):
+                full = m.candidates(mesh, here, in_port, dst)
+                kept = [c for c in full if c.port == LOCAL or mesh.neighbor(here, c.port) in enabled]
+                assert list(m.candidates(mesh, here, in_port, dst, enabled)) == kept
+
+
+def test_route_tables_by_hand(tmp_path):
+    assert subprocess.run([sys.executable, os.path.join(HERE, "gen_tables.py"), "--cols", "4", "--rows", "4",
+                           "--out", str(tmp_path)], capture_output=True, check=False).returncode == 0
+    routes = (tmp_path / "route.hex").read_text().splitlines()
+    nodes = (tmp_path / "node.hex").read_text().splitlines()
+    assert len(routes) == 4 * 4 * 5 * 4 * 4 and len(nodes) == 16
+
+    # (1,1) from the local port to (3,3): N, and E needing Ren
+    assert routes[(5 * 5 + LOCAL) * 16 + 15] == "000006020"
+
+    # (1,1) from the west to (2,0): E needing Res, and S turning ES here
+    assert routes[(5 * 5 + WEST) * 16 + 2] == "00010c002"
+
+    # (0,0) at the initial beads: N and E connected, EN forbidden, no Ren or Rsw
+    assert nodes[0] == "bdb3"
 
 
 def test_gen_tables_rejects_bad_size(tmp_path):

@@ -1,0 +1,66 @@
+# Bukavu-NoC build and test entry points
+
+SHELL      := /bin/bash
+PYTHON     ?= python3
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+
+RTL_DIR    := rtl
+NOC_LIST   := $(RTL_DIR)/bk_noc.f
+ROUTER_LIST := $(RTL_DIR)/bk_router.f
+
+# slang waivers, each with its reason:
+#   case-redundant-default: unique case statements keep a default arm so that
+#   values outside an enumeration have a defined result in synthesis.
+SLANG_WAIVERS := -Wno-case-redundant-default
+
+# Shipped builds checked by lint and synthesis lint: name and parameters
+BUILDS     := small default
+PARAMS_small   := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4
+PARAMS_default := COLS=12 ROWS=8 FLIT_W=256 FIFO_DEPTH=4
+
+include tools/tools.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-sim test-regs mutants elab clean
+
+all: ci
+
+# The checks that every change must pass
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator -Wall bk_noc ($$b)"; \
+	  params=""; for p in $$(eval echo \$${PARAMS_$$b}); do params="$$params -G$$p"; done; \
+	  verilator --lint-only -Wall --top-module bk_noc lint/verilator.vlt -F $(NOC_LIST) $$params || exit 1; \
+	done
+	@echo "lint: verilator -Wall bk_router (default)"
+	@verilator --lint-only -Wall --top-module bk_router lint/verilator.vlt -F $(ROUTER_LIST)
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint: slang bk_noc ($$b)"; \
+	  params=""; for p in $$(eval echo \$${PARAMS_$$b}); do params="$$params -G $$p"; done; \
+	  slang --top bk_noc -Wextra -Werror $(SLANG_WAIVERS) -F $(NOC_LIST) $$params -q || exit 1; \
+	done
+
+test: test-model test-regs test-sim mutants
+
+test-model:
+	@echo "test: reference model"
+	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+test-regs:
+	@echo "test: register header against the register table"
+	@$(PYTHON) sw/check_regs.py --header sw/bk_regs.h --doc doc/interface.rst --build $(BUILD)/regs
+
+test-sim:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS)
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants -j $(JOBS) $(MUTANT_UNITS)
+
+clean:
+	rm -rf $(BUILD)

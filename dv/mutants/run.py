@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+# Mutant runner
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.dont_write_bytecode = True
+from draw import UNITS, read_table, write_table  # noqa: E402
+
+COPIED = ("rtl", "dv", "tools")
+IGNORED = shutil.ignore_patterns("__pycache__", "*.pyc", "mutants.tsv")
+
+
+def copy_tree(target, rtl):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for folder in COPIED:
+        source = rtl if folder == "rtl" else ROOT / folder
+        shutil.copytree(source, target / folder, ignore=IGNORED)
+
+
+def apply(row, tree):
+    """Change the row's line in the copy; return an error text or None."""
+    path = tree / row["file"]
+    if not path.exists():
+        return f"{row['file']} does not exist"
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if not 0 < number <= len(lines) or lines[number - 1].strip() != row["old"]:
+        found = lines[number - 1].strip() if 0 < number <= len(lines) else "past the end"
+        return f"line {number} of {row['file']} is '{found}', not '{row['old']}'"
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    ending = "\n" if original.endswith("\n") else ""
+    lines[number - 1] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return None
+
+
+def test_lines():
+    lines = {}
+    for raw in (ROOT / "dv" / "tests.txt").read_text().splitlines():
+        words = shlex.split(raw, comments=True)
+        if words:
+            lines[words[0]] = words
+    return lines
+
+
+def one_test_list(words, timeout, path):
+    # Drop the known-issue mark so that a failure counts, and let the runner time the test
+    kept = [word for word in words if not word.startswith(("known-issue=", "timeout="))]
+    kept.append(f"timeout={timeout:.0f}")
+    path.write_text(" ".join(shlex.quote(word) for word in kept) + "\n")
+
+
+def run_command(command, cwd, log_path, timeout):
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+    return status
+
+
+def builds(tree, log_path):
+    command = ["bash", "tools/sim.sh", "--build", str(tree / "build" / "elab"), "--top", "bk_noc",
+               "-F", "rtl/bk_noc.f", "--lint-only"]
+    return run_command(command, tree, log_path, 600) == 0
+
+
+def run_one_test(tree, words, timeout, log_path):
+    """Run one test in a tree through the test runner; return passed, timed out or failed."""
+    name = words[0]
+    list_path = tree / f"list_{name}.txt"
+    one_test_list(words, timeout, list_path)
+    command = [sys.executable, "dv/run_tests.py", "--build", str(tree / "build" / "tests"),
+               "--list", str(list_path), "-j", "1"]
+    status = run_command(command, tree, log_path, timeout + 600)
+    text = log_path.read_text(errors="replace")
+    if status is None or "time-out after" in text:
+        return "timeout"
+    if status == 0 and f"PASS {name}" in text:
+        return "passed"
+    return "failed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test.")
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--units", nargs="*", help="run only the rows of these units")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--test", nargs="*", default=[],
+                        help="tests for rows with an empty caught-by column, tried in order")
+    parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder to mutate")
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--timeout", type=float,
+                        help="wall-clock limit of one test in seconds (default five times the "
+                             "unchanged run, at least 120)")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--record", action="store_true",
+                        help="write the killing test into empty caught-by cells")
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    if not table.exists():
+        print(f"run: no mutant table {table}")
+        return 1
+    rows, dropped = read_table(table)
+    units = {unit for unit, _, _, _ in UNITS}
+    for unit in args.units or []:
+        if unit not in units:
+            print(f"run: unknown unit {unit}")
+            return 1
+    selected = [row for row in rows
+                if (not args.units or row["unit"] in args.units)
+                and (not args.ids or row["id"] in args.ids)]
+    if not selected:
+        print("run: no rows selected")
+        return 1
+
+    tests = test_lines()
+    rtl = Path(args.rtl).resolve()
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    waived = [row for row in rows if row["caught_by"].startswith("waived:")]
+    if len(waived) > 2:
+        print(f"run: {len(waived)} rows are waived, at most 2 may be")
+        return 1
+    plan = {}
+    for row in selected:
+        if row in waived:
+            plan[row["id"]] = ([], [])
+            continue
+        names = [name for name in row["caught_by"].split(",") if name] or args.test
+        missing = [name for name in names if name not in tests]
+        plan[row["id"]] = (names, missing)
+    needed = sorted({name for names, missing in plan.values() for name in names if name in tests})
+    print(f"run: {len(selected)} mutants, tests {' '.join(needed) or 'none'}, "
+          f"{args.jobs} in parallel, build folder {build}", flush=True)
+
+    # Run every test on the unchanged RTL first, so a failure can be laid to the mutant
+    baseline = build / "baseline"
+    copy_tree(baseline, rtl)
+    limits = {}
+    broken = set()
+    for name in needed:
+        started = time.monotonic()
+        outcome = run_one_test(baseline, tests[name], args.timeout or 3600,
+                               baseline / f"{name}.log")
+        seconds = time.monotonic() - started
+        limits[name] = args.timeout or max(120.0, 5 * seconds)
+        print(f"run: unchanged RTL, {name} {outcome} in {seconds:.0f} s", flush=True)
+        if outcome != "passed":
+            broken.add(name)
+
+    results = {}
+    lock = threading.Lock()
+
+    def job(row):
+        names, missing = plan[row["id"]]
+        tree = build / row["id"]
+        started = time.monotonic()
+        if row in waived:
+            outcome = ("waived", row["caught_by"][len("waived:"):].strip())
+        elif missing:
+            outcome = ("no test", f"unknown test {' '.join(missing)}")
+        elif not names:
+            outcome = ("no test", "caught-by is empty and no --test was given")
+        elif any(name in broken for name in names):
+            outcome = ("no test", "a test fails on the unchanged RTL")
+        else:
+            copy_tree(tree, rtl)
+            error = apply(row, tree)
+            if error:
+                outcome = ("stale", error)
+            elif not builds(tree, tree / "elab.log"):
+                outcome = ("build error", f"see {tree / 'elab.log'}")
+            else:
+                outcome = ("survived", " ".join(names))
+                for name in names:
+                    result = run_one_test(tree, tests[name], limits[name], tree / f"{name}.log")
+                    if result == "failed":
+                        outcome = ("killed", name)
+                        break
+                    if result == "timeout":
+                        outcome = ("timeout", f"{name} ran past {limits[name]:.0f} s")
+                        break
+        with lock:
+            results[row["id"]] = outcome
+            print(f"{row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} "
+                  f"{row['operator']}: {outcome[0]} ({outcome[1]}) "
+                  f"{time.monotonic() - started:.0f} s", flush=True)
+        return outcome
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(job, selected))
+
+    # Summary
+    counts = {}
+    for state, _ in results.values():
+        counts[state] = counts.get(state, 0) + 1
+    print("run: " + ", ".join(f"{count} {state}" for state, count in sorted(counts.items())))
+    if args.record:
+        for row in selected:
+            state, detail = results[row["id"]]
+            if state == "killed" and not row["caught_by"]:
+                row["caught_by"] = detail
+        write_table(table, rows, dropped)
+        print(f"run: recorded the killing tests in {table}")
+    passed = counts.get("killed", 0) + counts.get("waived", 0)
+    print(f"{passed} passed, {len(selected) - passed} failed")
+    return 0 if passed == len(selected) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
