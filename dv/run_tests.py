@@ -1,0 +1,264 @@
+#!/usr/bin/env python3
+"""Test runner"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+SIM = os.path.join(ROOT, "tools", "sim.sh")
+MODEL = os.path.join(ROOT, "dv", "model", "gen_tables.py")
+RTL_LIST = "rtl/bk_noc.f"
+DEFAULT_FILES = ["dv/tb/tb_noc.f"]
+DEFAULT_TOP = "tb_noc"
+DEFAULT_SIZE = (4, 4)
+FLAGS = ("random-init",)
+
+
+class Test:
+    def __init__(self, name, line_number):
+        self.name = name
+        self.line_number = line_number
+        self.params = {}
+        self.plusargs = []
+        self.top = DEFAULT_TOP
+        self.files = []
+        self.timeout = None
+        self.random_init = False
+        self.known_issue = None
+        self.seed = seed_of(name)
+
+    @property
+    def test_plusarg(self):
+        for plusarg in self.plusargs:
+            if plusarg.startswith("+TEST="):
+                return plusarg[len("+TEST="):]
+        return self.name
+
+    @property
+    def size(self):
+        return (int(self.params.get("COLS", DEFAULT_SIZE[0])),
+                int(self.params.get("ROWS", DEFAULT_SIZE[1])))
+
+
+def seed_of(name):
+    """First 31 bits of the name's SHA-256, never zero."""
+    seed = int(hashlib.sha256(name.encode()).hexdigest()[:8], 16) & 0x7FFFFFFF
+    return seed or 1
+
+
+def parse_list(path):
+    tests = []
+    names = set()
+    with open(path, encoding="utf-8") as handle:
+        for line_number, line in enumerate(handle, 1):
+            words = shlex.split(line, comments=True)
+            if not words:
+                continue
+            test = Test(words[0], line_number)
+            if test.name in names:
+                raise ValueError(f"{path}:{line_number}: test {test.name} listed twice")
+            names.add(test.name)
+            for word in words[1:]:
+                key, _, value = word.partition("=")
+                if word.startswith("+"):
+                    test.plusargs.append(word)
+                elif word in FLAGS:
+                    test.random_init = True
+                elif key == "top" and value:
+                    test.top = value
+                elif key == "files" and value:
+                    test.files.append(value)
+                elif key == "timeout" and value:
+                    test.timeout = float(value)
+                elif key == "known-issue" and value:
+                    test.known_issue = value
+                elif key.isupper() and value:
+                    test.params[key] = value
+                else:
+                    raise ValueError(f"{path}:{line_number}: cannot read '{word}'")
+            if not test.files:
+                test.files = list(DEFAULT_FILES)
+            if not any(plusarg.startswith("+TEST=") for plusarg in test.plusargs):
+                test.plusargs.append(f"+TEST={test.name}")
+            tests.append(test)
+    return tests
+
+
+def generate_tables(sizes, build):
+    """Run the reference model once per mesh size; return the table path of each."""
+    tables = {}
+    for cols, rows in sorted(sizes):
+        out = os.path.join(build, "tables", f"{cols}x{rows}")
+        command = [sys.executable, MODEL, "--cols", str(cols), "--rows", str(rows), "--out", out]
+        print(f"model tables for {cols}x{rows}: {' '.join(command)}", flush=True)
+        try:
+            result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=600)
+        except (OSError, subprocess.TimeoutExpired) as error:
+            print(f"  model failed: {error}", flush=True)
+            continue
+        path = os.path.join(out, "legal.hex")
+        if result.returncode != 0 or not os.path.isfile(path):
+            print(f"  model failed with exit status {result.returncode}", flush=True)
+            for line in (result.stdout + result.stderr).splitlines()[-10:]:
+                print(f"  {line}", flush=True)
+            continue
+        tables[(cols, rows)] = path
+    return tables
+
+
+def command_of(test, build_dir, table):
+    command = [SIM, "--build", build_dir, "--top", test.top, "--seed", str(test.seed)]
+    if test.random_init:
+        command += ["--random-init", "bk_noc"]
+    for key, value in test.params.items():
+        command += ["-G", f"{key}={value}"]
+    command += ["-F", os.path.join(ROOT, RTL_LIST)]
+    for file_list in test.files:
+        command += ["-F", os.path.join(ROOT, file_list)]
+    command += test.plusargs
+    if table:
+        command.append(f"+LEGAL={table}")
+    return command
+
+
+def run_test(test, build, table, default_timeout):
+    """Run one test; return (outcome, reason, seconds, log path).
+
+    The outcome is "pass", "fail" for a test that ran and failed, or "broken" for a missing
+    tool, a crash, a time-out or a run that ended without a verdict. A known-issue mark
+    excuses only "fail".
+    """
+    build_dir = os.path.join(build, test.name)
+    os.makedirs(build_dir, exist_ok=True)
+    log_path = os.path.join(build_dir, "sim.log")
+    command = command_of(test, build_dir, table)
+    timeout = test.timeout or default_timeout
+    started = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(f"test {test.name} seed {test.seed}\n")
+        log.write(" ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except OSError as error:
+            return "broken", f"cannot start the simulator: {error}", 0.0, log_path
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "broken", f"time-out after {timeout:.0f} s", time.monotonic() - started, log_path
+    seconds = time.monotonic() - started
+
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        lines = [line.rstrip("\n") for line in log]
+    passed_line = f"PASS {test.test_plusarg}" in (line.strip() for line in lines)
+    if status < 0:
+        return "broken", f"crashed with signal {-status}", seconds, log_path
+    if status == 1:
+        return "fail", f"exit status 1: {first_error(lines)}", seconds, log_path
+    if status != 0:
+        return "broken", f"exit status {status}: {first_error(lines)}", seconds, log_path
+    if not passed_line:
+        return "broken", f"no PASS line: {first_error(lines)}", seconds, log_path
+    return "pass", "", seconds, log_path
+
+
+def first_error(lines):
+    for line in lines:
+        if line.startswith(("ERROR", "FAIL", "%Error", "Error")) or ": error" in line.lower():
+            return line.strip()[:200]
+    return lines[-1].strip()[:200] if lines else "empty log"
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Build and run the tests of dv/tests.txt.")
+    parser.add_argument("names", nargs="*", help="tests to run (default: all)")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build", default=os.path.join("build", "tests"))
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
+    parser.add_argument("--seed", type=int, help="override the seed of every selected test")
+    parser.add_argument("--timeout", type=float, default=900.0)
+    args = parser.parse_args(argv)
+
+    try:
+        tests = parse_list(args.list)
+    except (OSError, ValueError) as error:
+        print(f"run_tests: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    if args.names:
+        unknown = set(args.names) - {test.name for test in tests}
+        if unknown:
+            print(f"run_tests: unknown tests: {' '.join(sorted(unknown))}")
+            print("0 passed, 1 failed")
+            return 1
+        tests = [test for test in tests if test.name in args.names]
+    if args.seed is not None:
+        for test in tests:
+            test.seed = args.seed
+
+    build = os.path.abspath(os.path.join(ROOT, args.build) if not os.path.isabs(args.build)
+                            else args.build)
+    os.makedirs(build, exist_ok=True)
+    print(f"run_tests: {len(tests)} tests, {args.jobs} in parallel, build folder {build}",
+          flush=True)
+    for test in tests:
+        if not os.path.isfile(os.path.join(ROOT, test.files[0])):
+            print(f"run_tests: {test.name}: missing file list {test.files[0]}")
+
+    tables = generate_tables({test.size for test in tests}, build)
+
+    results = {}
+    done = [0]
+    lock = threading.Lock()
+
+    def job(test):
+        outcome = run_test(test, build, tables.get(test.size), args.timeout)
+        with lock:
+            done[0] += 1
+            result, reason, seconds, log_path = outcome
+            word = {"pass": "PASS", "fail": "KNOWN" if test.known_issue else "FAIL"}.get(
+                result, "FAIL")
+            print(f"[{done[0]}/{len(tests)}] {word} {test.name}  {seconds:.1f} s  seed {test.seed}",
+                  flush=True)
+            if result != "pass":
+                print(f"    {reason}", flush=True)
+                print(f"    log: {os.path.relpath(log_path, ROOT)}", flush=True)
+        return outcome
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(job, test): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            results[futures[future].name] = future.result()
+
+    passed = failed = 0
+    known = []
+    for test in tests:
+        result = results[test.name][0]
+        if test.known_issue and result != "broken":
+            known.append((test, result == "pass"))
+        elif result == "pass":
+            passed += 1
+        else:
+            failed += 1
+    if known:
+        print("known issues:")
+        for test, ok in known:
+            state = "passed, the mark can go" if ok else "failed"
+            print(f"  {test.name}: {state} ({test.known_issue})")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
