@@ -1,0 +1,491 @@
+Interface specification
+=======================
+
+Bukavu-NoC connects ``COLS x ROWS`` tiles through a 2D mesh of five-port
+wormhole routers without virtual channels. Each tile injects packets through an
+AXI4-Stream slave port and receives packets through an AXI4-Stream master port.
+A packet is a worm of 1 to 16 flits of ``FLIT_W`` bits. Its first flit (the
+head) carries the header in its low 32 bits. The network delivers every
+accepted packet exactly once, with its flits in order and never interleaved
+with another packet on one port. Packets may overtake each other, also between
+one source and one destination, because routing is adaptive.
+
+This document states what you see at the ports of ``bk_noc`` and of one
+``bk_router``. It is the reference for the testbench and the reference model.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``COLS``
+     - 2 to 16
+     - 12
+     - Mesh columns (``x``, 0 at the west edge)
+   * - ``ROWS``
+     - 2 to 16
+     - 8
+     - Mesh rows (``y``, 0 at the south edge, north is larger ``y``)
+   * - ``FLIT_W``
+     - 64 to 512
+     - 256
+     - Flit and stream data width in bits
+   * - ``FIFO_DEPTH``
+     - 2 to 16
+     - 4
+     - Input FIFO entries per router port
+
+Tile ``t`` sits at ``x = t % COLS``, ``y = t / COLS``. Every per-tile port of
+``bk_noc`` is a packed array indexed by ``t``.
+
+Ports of bk_noc
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - The only clock.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset. Deassertion is synchronized inside.
+   * - ``inj_tvalid_i``, ``inj_tready_o``, ``inj_tlast_i``
+     - in, out, in
+     - per tile
+     - Injection AXI4-Stream handshake and packet end.
+   * - ``inj_tdata_i``
+     - in
+     - per tile x ``FLIT_W``
+     - Injection data. The first beat of a packet is the head.
+   * - ``ej_tvalid_o``, ``ej_tready_i``, ``ej_tlast_o``
+     - out, in, out
+     - per tile
+     - Ejection AXI4-Stream handshake and packet end.
+   * - ``ej_tdata_o``
+     - out
+     - per tile x ``FLIT_W``
+     - Ejection data. The first beat of a packet is the head.
+   * - ``err_valid_o``, ``err_ready_i``
+     - out, in
+     - per tile
+     - Error response handshake.
+   * - ``err_data_o``
+     - out
+     - per tile x 35
+     - ``err_resp_t``: error code and the header as received.
+   * - ``harvest_i``
+     - in
+     - per tile
+     - Fuse bit. The tile is disabled when it is high at the end of reset.
+   * - ``retire_req_i``
+     - in
+     - per tile
+     - Retirement request, level.
+   * - ``retire_ack_o``
+     - out
+     - per tile
+     - Retirement acknowledge, level, low until reset once raised.
+   * - ``paddr_i``
+     - in
+     - 20
+     - APB4 address.
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 controls.
+   * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 32, 4, 3
+     - APB4 write data, byte strobes and protection (ignored).
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - APB4 read data, ready and error.
+
+Header
+------
+
+The header is ``head_t`` in bits 31:0 of the head flit. Bits ``FLIT_W-1:32``
+of the head flit and every bit of the other flits are payload and are carried
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``dst.x``
+     - Destination column
+   * - 7:4
+     - ``dst.y``
+     - Destination row
+   * - 11:8
+     - ``src.x``
+     - Source column, written by the network
+   * - 15:12
+     - ``src.y``
+     - Source row, written by the network
+   * - 19:16
+     - ``cls``
+     - Traffic class, carried unchanged
+   * - 24:20
+     - ``len``
+     - Packet length in flits, head included, 1 to 16
+   * - 31:25
+     - ``reserved``
+     - Carried unchanged
+
+Injection
+---------
+
+The ingress of each tile registers the head beat before it checks it, so
+``inj_tready_o`` never depends on ``inj_tdata_i`` in the same cycle. A beat is
+transferred in a cycle where ``inj_tvalid_i`` and ``inj_tready_o`` are both
+high. The first beat after reset, and the first beat after each ``tlast``, is a
+head. ``inj_tready_o`` is low during reset and boot.
+
+The header's ``len`` field is authoritative. The ingress checks each head in
+the following order and refuses the packet with the first code that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Code
+   * - The source tile is disabled
+     - ``ERR_SRC_DISABLED`` (3)
+   * - ``len`` is 0 or above 16
+     - ``ERR_LEN_INVALID`` (4)
+   * - ``dst.x >= COLS`` or ``dst.y >= ROWS``
+     - ``ERR_DST_OUTSIDE`` (1)
+
+A refused packet is accepted from the stream in full, through the beat with
+``tlast``, and dropped. It is answered with exactly one error response.
+
+An accepted packet enters the network with ``src`` replaced by the
+coordinates of the injecting tile. The worm ends at beat ``len`` or at the
+beat with ``tlast``, whichever comes first.
+
+* ``tlast`` on beat ``len``: the normal case.
+* ``tlast`` on beat ``k < len``: the worm has ``k`` flits and beat ``k`` is its
+  tail. One error response with ``ERR_LEN_MISMATCH`` (5) follows.
+* No ``tlast`` by beat ``len``: beat ``len`` is the tail. The beats after it,
+  through the beat with ``tlast``, are accepted and dropped. One error
+  response with ``ERR_LEN_MISMATCH`` follows.
+
+So no worm in the network is longer than 16 flits. The header delivered at the
+destination keeps the ``len`` field as injected, so on a length mismatch it
+differs from the number of delivered flits.
+
+A head whose beat has been accepted but which has not yet entered the network
+is held while the ingress is closed, and it is checked against the node state
+in force when the ingress opens again.
+
+A packet may pause between beats. The ingress forwards beats as they arrive.
+A paused packet holds the links that its worm has reserved, so tiles should
+send each packet without gaps.
+
+Ejection
+--------
+
+Each packet addressed to a tile leaves on its ejection port as consecutive
+beats: the head first, the tail with ``ej_tlast_o`` high. Beats of different
+packets never interleave on one port. Packets from different sources, and
+packets from one source, arrive in any order. ``ej_tdata_o`` and
+``ej_tlast_o`` are stable while ``ej_tvalid_o`` is high and ``ej_tready_i`` is
+low. A tile that holds ``ej_tready_i`` low backs its packets up into the
+network and can stall other traffic that shares their links.
+
+A tile must accept ejected packets, and finish a packet it has started to
+inject, without waiting for a new packet to be injected. A tile that answers
+requests must be able to take the next request while its response waits to be
+injected. Retirement drains the network with injection paused, so a tile that
+breaks this rule can hold a retirement forever.
+
+Error responses
+---------------
+
+``err_data_o`` is ``err_resp_t``: bits 31:0 are the header of the refused or
+mismatched packet as it arrived at the ingress (before ``src`` is replaced),
+bits 34:32 are the code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 1
+     - ``ERR_DST_OUTSIDE``
+     - Destination outside the mesh, packet dropped
+   * - 2
+     - ``ERR_DST_DISABLED``
+     - Destination disabled, packet dropped (reserved until fault regions are
+       built)
+   * - 3
+     - ``ERR_SRC_DISABLED``
+     - The injecting tile is disabled, packet dropped
+   * - 4
+     - ``ERR_LEN_INVALID``
+     - ``len`` is 0 or above 16, packet dropped
+   * - 5
+     - ``ERR_LEN_MISMATCH``
+     - ``tlast`` disagreed with ``len``, packet delivered as described above
+
+Error responses of one tile come in the order of the packets that caused them.
+The channel holds one response. When another response falls due while it is
+full, the ingress accepts at most one further beat and then holds
+``inj_tready_o`` low until the tile takes the waiting response. The one beat
+comes from the registered ``inj_tready_o``, which is decided a cycle before the
+head that needs the response is checked. ``err_data_o`` is stable while ``err_valid_o`` is high and
+``err_ready_i`` is low.
+
+Ordering where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shared resource
+     - Outcome
+   * - One router output requested by several heads in one cycle
+     - One is granted by a round-robin arbiter per output. An input that keeps
+       requesting one output is granted within four grants of that output to
+       other inputs.
+   * - A router output and its next worm
+     - A new worm can be granted an output in the cycle the previous worm's
+       tail leaves, with no idle cycle.
+   * - One ejection port, packets from several inputs
+     - Order free. Each packet is contiguous.
+   * - Packets of one source to one destination
+     - Order free.
+   * - Error responses of one tile
+     - In packet order.
+   * - APB accesses
+     - One at a time, as APB4 requires. A read after a write to the same
+       register returns the written value.
+
+Latency and throughput
+----------------------
+
+A hop takes three cycles: route and allocation, switch traversal into the link
+register, and link traversal into the next input FIFO. With no other traffic a
+head accepted by the ingress in cycle ``c`` is offered on the destination's
+ejection port (``ej_tvalid_o`` high) in cycle ``c + 5 + 3h``, where ``h`` is
+the number of router-to-router hops, and each following flit of a gapless
+packet one cycle after the one before it. At ``FIFO_DEPTH`` 4 a link carries
+back-to-back 4-flit worms at one flit per cycle. At ``FIFO_DEPTH`` 2 it
+carries half of that.
+
+Routing is minimal. Each hop moves the head closer to its destination, and
+among the productive directions that the turn restrictions allow, the output
+with more free downstream buffer space is chosen. The routing rules are in
+``routing.rst`` once fault regions are built. In a mesh without faults, the
+turn restrictions at their initial positions permit the east-to-south turn
+only in row 0 and the east-to-north turn only in the top row, so a packet
+bound south-east or north-east travels vertically first.
+
+Reset
+-----
+
+The block has one clock domain and one reset. Asserting ``rst_ni`` resets the
+whole block at once. Its deassertion reaches the logic two clock edges later
+through a synchronizer. AXI4-Stream gives both ends of a stream one reset, so
+the tile side of every injection, ejection and error port must be reset
+together with the block: a beat offered before the reset, or a packet begun
+before it, must not be offered again after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - During reset and boot
+     - First cycles after ``rst_ni`` rises
+   * - ``inj_tready_o``
+     - Low
+     - Low until boot ends
+   * - ``ej_tvalid_o``
+     - Low
+     - Low until a packet arrives
+   * - ``err_valid_o``
+     - Low
+     - Low until a packet is refused
+   * - ``retire_ack_o``
+     - Low
+     - Rises with the tile's ``inj_tready_o`` at the end of boot for a tile
+       whose ``retire_req_i`` was high at the end of reset
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - Low
+     - An access started in the first cycle after ``rst_ni`` rises is
+       extended by wait states until the synchronized reset releases, then
+       completes normally.
+   * - ``harvest_i``, ``retire_req_i``
+     - Sampled once
+     - Sampled in the first cycle after the synchronized reset releases. A
+       tile whose fuse or request is then high stays disabled until the next
+       reset.
+
+Boot ends when every router reports its node state settled and the resume
+command has passed through the control tree. With ``D = (ROWS-1) + (COLS-1)``
+the epoch register reads the run phase at most ``4*D + 32`` cycles after
+``rst_ni`` rises, as soon as the root has sent the resume command. The command
+then travels one router a cycle, so a tile's boot ends, its ingress opens and
+its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
+the epoch register first reads the run phase. No beat is accepted while the
+epoch register reads the boot phase.
+
+Register map
+------------
+
+APB4 accesses use ``paddr_i[19:18]`` to select a window. ``paddr_i[1:0]`` are
+ignored. Accesses to the global window complete with no wait state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``paddr_i[19:18]``
+     - Window
+   * - 0
+     - Global window, offset ``paddr_i[11:0]``, with ``paddr_i[17:12]`` zero
+   * - 1
+     - Router windows (not built in this release, every access ends with
+       ``pslverr_o``)
+   * - 2, 3
+     - Unmapped, ``pslverr_o``
+
+Global window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x424B0100
+     - Block identity and version
+   * - 0x004
+     - ``BUILD0``
+     - RO
+     - build
+     - [4:0] ``COLS``, [12:8] ``ROWS``, [20:16] ``DEPTH`` (``FIFO_DEPTH``)
+   * - 0x008
+     - ``BUILD1``
+     - RO
+     - build
+     - [9:0] ``FLIT_W``, [20:16] ``MAX_LEN`` (16), [27:24] ``RECORDS``
+       (region records per node)
+   * - 0x00C
+     - ``EPOCH``
+     - RO
+     - 0
+     - [3:0] ``PHASE``, [31:16] ``COUNT`` (epochs since reset)
+   * - 0x010
+     - ``SCRATCH``
+     - RW
+     - 0
+     - Free for software, written per byte with ``pstrb_i``
+
+Any other offset ends the access with ``pslverr_o``. A write to a read-only
+register completes without error and changes nothing. ``prdata_o`` is zero
+except in the completing cycle of a read. The C header ``sw/bk_regs.h`` gives
+these offsets and fields.
+
+Epoch phases (``EPOCH[3:0]``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Phase
+   * - 0
+     - Boot, node state settling
+   * - 6
+     - Run, injection open
+
+The other values of ``epoch_phase_e`` belong to fault-region formation and
+retirement, which are not built in this release.
+
+Router ports
+------------
+
+``bk_router`` is the unit that is placed and routed. Its coordinates are the
+``coord_i`` port, tied to constants in the mesh. Mesh-side ports are indexed by
+direction (north 0, east 1, south 2, west 3). Every output is driven from a
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``coord_i``
+     - in
+     - ``coord_t``
+     - Router position
+   * - ``link_in_ctl_i``, ``link_in_data_i``
+     - in
+     - ``link_ctl_t``, ``FLIT_W`` per direction
+     - Flit from the neighbor's link register (valid, head, tail)
+   * - ``credit_out_o``
+     - out
+     - 1 per direction
+     - One pulse per flit that leaves this input FIFO
+   * - ``link_out_ctl_o``, ``link_out_data_o``
+     - out
+     - ``link_ctl_t``, ``FLIT_W`` per direction
+     - Flit toward the neighbor
+   * - ``credit_in_i``
+     - in
+     - 1 per direction
+     - Credit pulse from the neighbor
+   * - ``side_i``, ``side_o``
+     - in, out
+     - ``side_t`` per direction
+     - Neighbor enabled bit and the two turn permissions for packets that
+       arrive from that neighbor
+   * - ``tree_down_i``, ``tree_down_o``
+     - in, out
+     - ``tree_down_t``
+     - Control tree commands
+   * - ``tree_up_east_i``, ``tree_up_north_i``, ``tree_up_o``
+     - in, in, out
+     - ``tree_up_t``
+     - Control tree reductions
+   * - tile ports
+     - 
+     - 
+     - The per-tile ports of ``bk_noc`` for this tile
+
+A sender may launch a flit only when it holds a credit. The receiver's FIFO
+therefore never overflows. A credit pulse reaches the sender one cycle after
+the pop, and the sender may spend it in that same cycle.
+
+Not built in this release
+-------------------------
+
+Fault-region formation, detours around disabled tiles, the disabled-tile map
+and ``ERR_DST_DISABLED``, bead migration, run-time retirement and the router
+register windows. A harvested tile is disabled and fenced, but the mesh does
+not yet route around it, so packets whose minimal paths all cross it cannot
+be delivered.
