@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Simulator wrapper: compiles and runs one test with the team simulator
 #
-#   tools/sim.sh --build DIR --top TOP [--seed N] [--random-init] [-G NAME=VALUE]...
+#   tools/sim.sh --build DIR --top TOP [--seed N] [--random-init MODULE] [-G NAME=VALUE]...
 #                [-f LIST]... [FILE]... [+PLUSARG]...
 #
 # Exits non-zero on a failed assertion, an $error or a compile error.
@@ -10,14 +10,14 @@ set -euo pipefail
 build=""
 top=""
 seed=1
-random_init=0
+random_module=""
 args=()
 while [ $# -gt 0 ]; do
   case "$1" in
     --build) build="$2"; shift 2 ;;
     --top) top="$2"; shift 2 ;;
     --seed) seed="$2"; shift 2 ;;
-    --random-init) random_init=1; shift ;;
+    --random-init) random_module="$2"; shift 2 ;;
     *) args+=("$1"); shift ;;
   esac
 done
@@ -33,8 +33,10 @@ fi
 mkdir -p "$build"
 
 extra=()
-if [ "$random_init" = 1 ]; then
-  extra+=(-initreg "random:$seed")
+# Every register of MODULE that reset does not set starts from a value drawn
+# from the seed
+if [ -n "$random_module" ]; then
+  extra+=("--two-state=random:$seed" --two-state-module "$random_module")
 fi
 
 exec poppy sim --cache "$build/cache" --top "$top" --seed "$seed" "${extra[@]}" "${args[@]}"
