@@ -530,7 +530,11 @@ def read_table(path):
 
 
 def write_table(path, rows, dropped):
-    lines = ["# Units: share of the mutants, control and data faults, files"]
+    lines = [
+        "# Deliberate test bugs: each row is a one-line fault that run.py applies to a copy",
+        "# of the RTL to check that its test fails. The product RTL never contains them.",
+        "# Units: share of the mutants, control and data faults, files",
+    ]
     for unit, files, share, control in UNITS:
         lines.append(f"# {unit}\t{share}\t{control} control\t{share - control} data\t{' '.join(files)}")
     lines.append("\t".join(COLUMNS))
