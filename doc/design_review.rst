@@ -1,0 +1,185 @@
+Design review
+=============
+
+The architecture was reviewed before design work by readers who had only the
+requirements and the plan. Each finding below names the failing case, its
+severity, the fix that the design now carries (or the reason for none), and
+the test or run that covers it. A covering entry marked *open* names a test
+that does not exist yet because the feature it checks is not built in this
+release. The test names are those of ``dv/tests.txt``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - 8x8 mesh with one fault at (4,3), an interior FB-5. Forced ES at
+       (3,3), forced EN at the south-east corner (5,2) and NW at the
+       north-east corner (5,4) close a counter-clockwise ring of waits at the
+       initial beads. Letting the cw bead onto (5,4) closes a clockwise ring.
+     - high
+     - The channel dependency graph includes forced turns, and the FB-5
+       detour rules and bounds are changed until the model proves them
+       acyclic (``routing.rst``).
+     - *open*: model proof over every pattern of up to three faults on 5x5,
+       and a directed top-level test with this pattern and its five flows.
+   * - 2
+     - Fault-free 4x4, cw bead at (2,0). A head at (2,1) latches output
+       south, the bead moves up, (2,0) commits and forbids SW, then the stale
+       grant sends the head to (2,0) where its legal set is empty.
+     - high
+     - The legal set is re-evaluated every cycle until grant and a held
+       choice is dropped as soon as it becomes illegal. Bead migration uses a
+       fence and an upstream acknowledge before it commits.
+     - ``route_4x4`` and ``route_12x8`` replay the held choice of this case
+       and drop it when the SW permission or the neighbor bit falls. The
+       empty-legal-set assertion runs in every test. *open*: directed
+       migration test and the six-node column proof.
+   * - 3
+     - Back-to-back 4-flit worms along a line. As first planned a head's
+       credit came back a cycle late, giving 0.667 flits per cycle per link,
+       and an 8-flit worm stalled after its fourth flit on every hop.
+     - high
+     - Grants take no credit, ST spends a credit in the cycle it arrives,
+       and ST writes the ejection buffer directly.
+     - ``perf_line_rate_depth4`` (1.000), ``perf_line_rate_depth2`` (0.500),
+       ``perf_zero_load_latency``, ``perf_long_packet``.
+   * - 4
+     - An output with one credit left: a tail does ST while a new head is
+       granted on the same count, and a fifth flit lands in a full FIFO.
+     - high
+     - Removed by the flow control of finding 3. Grants take no credit and
+       each credit is spent once at ST.
+     - FIFO-overflow and credit-count assertions in every test. *open*:
+       credit conservation proof on one router.
+   * - 5
+     - Route plus allocation in one cycle counted at about 34 gate levels
+       against about 25 that fit 2.08 ns at the slow corner.
+     - high
+     - The static route is computed at FIFO write and stored with the entry.
+       RA only masks, selects and arbitrates.
+     - ``make synth`` on one router at default width.
+   * - 6
+     - Uniform random on 12x8 without faults has a bisection bound of 0.330
+       flits per node per cycle. A cycle model reached about 0.15. The 0.30
+       target is 91 % of the bound.
+     - high
+     - No change within the constraints closes the gap. Every measure the
+       constraints allow is taken. The target stands and is measured.
+     - ``perf_saturation`` on the default build, figure in the README and a
+       known issue while the target is missed.
+   * - 7
+     - 10 % harvested tiles on 12x8: formation as written leaves a median of
+       56 of 96 tiles enabled, and the ideal bound reaches 0.20 for only 57 %
+       of random patterns.
+     - high
+     - None while the rules are implemented as written. Throughput is
+       counted per enabled tile, on fixed seeded patterns whose enabled count
+       and ideal bound the model reports.
+     - *open*: harvest throughput on the fixed patterns.
+   * - 8
+     - 12x8, fuses at (5,0), (5,2), (5,4), (5,6), (5,7). A fresh recompute
+       after retiring (6,3) ties 40 against 40, sacrifices the east side and
+       brings columns 0 to 4 back.
+     - high
+     - The disabled set only grows until reset. Each recompute starts from
+       the previous disabled set.
+     - *open*: directed retirement test with this pattern.
+   * - 9
+     - A harvested tile holds ``tvalid`` high without ``tlast`` forever, so
+       its ingress never reaches a packet boundary and the next retirement
+       hangs.
+     - high
+     - A disabled node reports idle unconditionally and keeps its data path
+       fenced. Refusals are not network activity.
+     - *open*: stuck disabled tile and unaccepted error port during another
+       tile's retirement.
+   * - 10
+     - A retired tile is reset with the block, comes back enabled, and its
+       held request starts an epoch that cannot drain.
+     - high
+     - The boot fault set is ``harvest_i | retire_req_i`` sampled when reset
+       ends, and ``retire_ack_o`` rises at the end of boot for such tiles.
+     - ``retire_at_boot`` checks boot sampling with the request held through
+       reset. *open*: retire at run time, then reset in mid-traffic with the
+       request held.
+   * - 11
+     - A block reset in mid-packet while the tile keeps beat 3 valid: the
+       ingress takes it for a head.
+     - medium
+     - No port change. The specification requires the tile side of every
+       stream port to be reset with the block.
+     - ``reset_mid_traffic``.
+   * - 12
+     - A tile streams 5,000 beats without ``tlast``, so no worm-length bound
+       and no grant bound exist.
+     - high
+     - The header length is authoritative with a maximum of 16 flits. The
+       worm ends at the length or at ``tlast``, whichever comes first, and a
+       mismatch is answered with one error response.
+     - ``tlast_mismatch``, ``refusals``. *open*: maximum-length packets
+       during a retirement.
+   * - 13
+     - CI at ten minutes with about 2.9 million cells at default size and
+       ``randomize()`` at about 100 calls per second.
+     - medium
+     - Lint and synthesis lint at 3x3 and 64 bits plus the default top once,
+       functional tests on 4x4 at 64 bits, one operating point per target on
+       the default mesh with ``$urandom``, router coordinates as ports.
+     - CI run time in the README.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - 5x5 with only (2,4) harvested (an FB-2). M is (1,0), so SW stays
+       permitted throughout column 1. Four 8-flit packets (0,4) to (4,4),
+       (1,4) to (0,3), (1,3) to (0,4) and (0,3) to (1,4) wait on each other
+       in a ring around the forced ES at (1,4).
+     - high
+     - To be settled with the detour table: a turn that closes a ring with a
+       forced turn must be masked in that column segment (``routing.rst``).
+     - *open*: model proof and a directed top-level test with these four
+       packets.
+   * - S2
+     - A tile that accepts a request only when it can queue the response
+       holds ``ej_tready`` low while its ingress is paused, so the drain of a
+       retirement never ends.
+     - high
+     - The specification requires a tile to accept ejected packets and to
+       finish a started packet without waiting for a new injection.
+     - *open*: request-response tile model during a retirement.
+   * - S3
+     - Header length 4 with ``tlast`` on beat 2, followed at once by the next
+       packet: either the next packet's head becomes payload or the worm has
+       no tail.
+     - high
+     - The worm ends at the length or at ``tlast``, whichever comes first.
+       Later beats through ``tlast`` are dropped and one error response is
+       sent. Length 0 or above 16 is refused.
+     - ``tlast_mismatch``.
+   * - S4
+     - A head accepted by the ingress waits behind an unaccepted error
+       response while a retirement pauses the mesh, then enters the network
+       during recompute with a stale route.
+     - high
+     - A head that has not entered the network is held while the ingress is
+       closed and checked against the node state in force when it reopens.
+     - *open*: error backpressure during a retirement.

@@ -1,0 +1,144 @@
+Verification plan
+=================
+
+The block is verified against its specification (``interface.rst``) by a
+reference model, a top-level testbench, unit testbenches for the hardest
+units, performance tests that measure the stated targets, and a set of planted
+faults that the tests must catch. Expected values come from the model or from
+checkers written from the specification, never from the RTL.
+
+Reference model
+---------------
+
+``dv/model`` is a Python model written from the specification. It computes
+the bead permissions of every node, the LBDR bits, and the legal output set of
+every node, input and destination together with the permission that each
+member depends on. It proves deadlock freedom (the channel dependency graph
+built from every reachable routing state is acyclic) and reachability (every
+enabled pair is delivered along every legal choice) for every mesh from 2x2 to
+6x6 and 12x8 at the initial beads, for every bead placement on 4x4 and for
+seeded placements on 12x8. A negative test shows that the checker finds a
+cycle when the right-boundary rule is broken. The testbenches load the model's
+tables with ``$readmemh``. They are generated at build time by
+``dv/model/gen_tables.py``.
+
+Top-level testbench
+-------------------
+
+``dv/tb/tb_noc.sv`` drives every tile of ``bk_noc`` with an AXI4-Stream source,
+an ejection sink and an error-response sink, each with random backpressure,
+and drives the APB port. A scoreboard checks exactly-once delivery, payload
+integrity, the source field written by the network, contiguity on every
+ejection port, the length rules, and that every refused or mismatched packet
+gets exactly one error response in packet order. A link monitor checks worm
+contiguity on every internal link, and a grant-legality monitor follows each
+head from hop to hop and checks each output against the model's legal set. A
+cycle watchdog turns a hang into a failure. Every RTL assertion is on in every
+test.
+
+Tests
+-----
+
+``dv/tests.txt`` lists every test. ``make test`` runs them all. Each test's
+seed is derived from its name, so no seed is stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Checks
+   * - ``all_pairs``, ``all_pairs_2x2``
+     - 4x4 at 64 bits, 2x2 at 128 bits
+     - Every source and destination, a tile to itself included, lengths 1, 2,
+       4 and 16
+   * - ``uniform_random``, ``uniform_depth2``, ``uniform_wide_deep``
+     - 4x4 at depths 4 and 2, 5x3 at 512 bits and depth 16
+     - Random lengths and destinations, backpressure on every ejection and
+       error port, gaps inside and between packets
+   * - ``refusals``
+     - 4x4
+     - Destinations outside the mesh, lengths 0 and above 16, each code
+   * - ``refusals_stall``
+     - 4x4
+     - Error channel held full: at most one further beat, then the ingress
+       stalls, and the responses come out in order once released
+   * - ``tlast_mismatch``
+     - 4x4
+     - Early and late ``tlast``, ``tlast`` on beat 1 of a long header length
+   * - ``reset_mid_traffic``
+     - 4x4
+     - Reset twice in random traffic with the tile models reset alongside,
+       then clean traffic, and an APB access and a stream beat in the first
+       cycle after each reset
+   * - ``random_init``
+     - 4x4
+     - Random traffic from a random register state before reset
+   * - ``apb_global``, ``apb_global_wide``
+     - 4x4, 5x3
+     - Every global register, byte strobes, ``pslverr`` on unmapped offsets
+       and on router windows, an access during boot
+   * - ``harvest_source``
+     - 4x4
+     - A harvested corner tile refuses its own packets with
+       ``ERR_SRC_DISABLED``. The grant-legality monitor is off in this test
+       because the model's tables are for the fault-free mesh.
+   * - ``retire_at_boot``
+     - 4x4
+     - A tile held out by ``retire_req_i`` through reset stays disabled and is
+       acknowledged at the end of boot
+   * - ``smoke_default``, ``smoke_16x16``
+     - 12x8 at 256 bits, 16x16 at 64 bits
+     - Random traffic on the default and the largest mesh
+   * - ``route_4x4``, ``route_12x8``
+     - unit
+     - ``bk_route`` against the model: candidates and LBDR dependences for
+       every node, input and destination, connectivity, the credit selection,
+       the tie rule and the held choice
+   * - ``perf_line_rate_depth4``, ``perf_line_rate_depth2``
+     - 8x2 at depths 4 and 2
+     - Back-to-back 4-flit worms along a row at 1.0 and 0.5 flits per cycle
+   * - ``perf_zero_load_latency``
+     - 12x8 at 256 bits
+     - Head latency ``c + 5 + 3h`` for 0 to 18 hops
+   * - ``perf_long_packet``
+     - 12x8 at 256 bits
+     - A 16-flit packet's body at one flit per cycle
+   * - ``perf_saturation``
+     - 12x8 at 256 bits
+     - Uniform random 4-flit packets with every source always offering,
+       2,000 cycles of warm-up and a 10,000-cycle window, against 0.30 flits
+       per node per cycle
+
+A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
+The runner reports it and does not count it as a failure, and the README lists
+it as a known issue.
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds one-line faults (deliberate test bugs) drawn
+with ``shuf`` across the units from a fixed operator list, half in control
+logic, 30 in all when every unit has its share. ``dv/mutants/run.py`` applies
+each to a copy of the RTL and runs the test named in its row. A build error or
+a wall-clock time-out is reported as such, never as a kill. A unit's rows join
+``make test`` once the unit's own tests pass.
+
+Harvest patterns
+----------------
+
+Throughput with harvested tiles is measured on eight fixed patterns of ten
+faulty tiles on the default 12x8 mesh, named ``harvest-0`` to ``harvest-7``.
+Each pattern is drawn uniformly by the model from a seed derived from its
+name. The model reports each pattern's enabled tile count and ideal
+throughput bound beside the measured figure.
+
+Not yet covered
+---------------
+
+Region formation, detours, bead migration, retirement, router windows, the
+formal proofs (credit conservation, worm contiguity and the grant bound on one
+router, the bead controller on a six-node column, region formation on 4x4,
+bounded delivery on 3x3) and line and branch coverage are not yet run. The
+review table in ``design_review.rst`` marks each finding whose test waits for
+one of these.
