@@ -312,10 +312,13 @@ module tb_noc
     int unsigned     last_progress = 0;
     int unsigned     quiet = 0;
     longint unsigned start = env.cycle;
+    int unsigned     delivered_before = env.delivered_count;
+    bit              saw_busy = 1'b0;
     $display("cycle %0d: %s: %0d packets to send", env.cycle, phase,
              env.queued_packets() + $countones(source_busy));
     forever begin
       @(posedge clk);
+      if (!dut.tree_up_out[0].idle) saw_busy = 1'b1;
       if (env.sources_empty() && source_busy == '0 && env.outstanding() == 0) break;
       progress = env.accepted_count + env.refused_count + env.delivered_count + env.err_count;
       if (progress != last_progress) begin
@@ -333,10 +336,22 @@ module tb_noc
     end
 
     // Wait for late or duplicate traffic
-    repeat (64) @(posedge clk);
+    repeat (64) begin
+      @(posedge clk);
+      if (!dut.tree_up_out[0].idle) saw_busy = 1'b1;
+    end
     if (u_monitor.in_flight() != 0) begin
       env.fail($sformatf("%s: %0d heads still inside the network after delivery", phase,
                          u_monitor.in_flight()));
+    end
+
+    // The drain report reaching the root follows the traffic
+    if (!dut.tree_up_out[0].idle) begin
+      env.fail($sformatf("%s: the control tree reports the mesh busy after delivery", phase));
+    end
+    if (env.delivered_count != delivered_before && !saw_busy) begin
+      env.fail($sformatf("%s: the control tree never reported the mesh busy during traffic",
+                         phase));
     end
     $display("cycle %0d: %s done: %0d delivered, %0d refused, %0d error responses in total",
              env.cycle, phase, env.delivered_count, env.refused_count, env.err_count);
