@@ -14,6 +14,9 @@ ROUTER_LIST := $(RTL_DIR)/bk_router.f
 #   values outside an enumeration have a defined result in synthesis.
 SLANG_WAIVERS := -Wno-case-redundant-default
 
+# Units whose own tests pass, so their mutants run in make test
+MUTANT_UNITS := in_port route xbar_out turn_ctl
+
 # Shipped builds checked by lint and synthesis lint: name and parameters
 BUILDS     := small default
 PARAMS_small   := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4
@@ -60,7 +63,7 @@ test-sim:
 	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS)
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants -j $(JOBS) $(MUTANT_UNITS)
+	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants -j $(JOBS) --units $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)
