@@ -33,21 +33,30 @@ ci: lint test elab
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "lint: verilator -Wall bk_noc ($$b)"; \
-	  params=""; for p in $$(eval echo \$${PARAMS_$$b}); do params="$$params -G$$p"; done; \
-	  verilator --lint-only -Wall --top-module bk_noc lint/verilator.vlt -F $(NOC_LIST) $$params || exit 1; \
-	done
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) lint-verilator-router
+
+lint-verilator: $(LINT_VERILATOR) lint-verilator-router
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
+	@echo "lint: verilator -Wall bk_noc ($*: $(PARAMS_$*))"
+	@verilator --lint-only -Wall --top-module bk_noc lint/verilator.vlt -F $(NOC_LIST) \
+	  $(addprefix -G,$(PARAMS_$*))
+
+lint-verilator-router:
 	@echo "lint: verilator -Wall bk_router (default)"
 	@verilator --lint-only -Wall --top-module bk_router lint/verilator.vlt -F $(ROUTER_LIST)
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "lint: slang bk_noc ($$b)"; \
-	  params=""; for p in $$(eval echo \$${PARAMS_$$b}); do params="$$params -G $$p"; done; \
-	  slang --top bk_noc -Wextra -Werror $(SLANG_WAIVERS) -F $(NOC_LIST) $$params -q || exit 1; \
-	done
+lint-slang: $(LINT_SLANG)
+
+$(LINT_SLANG): lint-slang-%:
+	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
+	@echo "lint: slang bk_noc ($*: $(PARAMS_$*))"
+	@slang --top bk_noc -Wextra -Werror $(SLANG_WAIVERS) -F $(NOC_LIST) \
+	  $(addprefix -G ,$(PARAMS_$*)) -q
 
 test: test-model test-regs test-sim mutants
 
