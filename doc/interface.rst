@@ -263,9 +263,13 @@ Ordering where requests meet
    * - Shared resource
      - Outcome
    * - One router output requested by several heads in one cycle
-     - One is granted by a round-robin arbiter per output. An input that keeps
-       requesting one output is granted within four grants of that output to
-       other inputs.
+     - One is granted by a round-robin arbiter per output, in which the local
+       input yields to mesh inputs. A mesh input that keeps requesting one
+       output is granted within four grants of that output to other inputs.
+       The local input that keeps requesting one output waits at most 32
+       cycles in which the output is free and granted to another input, and
+       is then granted within four more grants of that output to other
+       inputs, so within 36 in all.
    * - A router output and its next worm
      - A new worm can be granted an output in the cycle the previous worm's
        tail leaves, with no idle cycle.

@@ -127,11 +127,33 @@ bk_alloc
   be granted when it is unlocked or its holder's tail pops this cycle.
   ``grant_o[in]`` is high in the cycle of an effective grant. The pointer of
   an arbiter starts at input 0 after reset and moves to just past the granted
-  input. So an input that requests one output in every cycle is granted it
-  within four grants of that output to other inputs. The count restarts when
-  the route drops its choice for another output, and a request for the head
-  behind a tail counts only in cycles where that tail pops. ``in_locked_o`` is the OR of each
-  row of ``lock_o``.
+  input. ``in_locked_o`` is the OR of each row of ``lock_o``.
+
+  The local input yields to the mesh inputs. While a mesh input has an
+  effective request for an output, the local input's request for that output
+  is dropped from the arbiter, unless the local input is urgent. A wait counter
+  counts the cycles in which the local input has an effective request and is
+  not granted. It is cleared when the local input is granted and holds in
+  every other cycle. When it reaches ``LOCAL_WAIT`` (32) the local input is
+  urgent and takes part in the round robin like a mesh input until it is
+  granted. Because an output with an effective request is never left idle,
+  every counted cycle is a grant of the requested output to another input.
+  Without the yield, tiles that always offer traffic keep adding worms to
+  congested outputs, and the default build carries about 0.10 flits per node
+  per cycle at saturation instead of 0.16.
+
+  Starvation bounds, for an input that requests one output in every cycle:
+
+  * a mesh input is granted within four grants of that output to other
+    inputs;
+  * the local input waits at most 32 cycles with an effective request and no
+    grant, after which it is granted within four more grants of that output
+    to other inputs, so within 36 grants of that output to other inputs in
+    all.
+
+  The count restarts when the route drops its choice for another output, and
+  a request for the head behind a tail counts only in cycles where that tail
+  pops. Cycles in which the output is held by another worm are not counted.
 
 bk_xbar_out
   For each output the owner is the locked input in ``lock_i``. ST happens when

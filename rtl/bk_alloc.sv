@@ -15,6 +15,18 @@ module bk_alloc
 
   typedef logic [NUM_PORTS-1:0] port_set_t;
 
+  localparam int unsigned LOCAL = int'(PORT_LOCAL);
+  localparam port_set_t LOCAL_PORT = port_bit(PORT_LOCAL);
+  localparam port_set_t MESH_PORTS = ~LOCAL_PORT;
+
+  // Cycles the local input yields to mesh requests before it joins the round robin
+  localparam int unsigned LOCAL_WAIT = 32;
+  localparam int unsigned WAIT_W = $clog2(LOCAL_WAIT + 1);
+
+  // Grants of one output to other inputs that a waiting local request can see
+  localparam int unsigned LOCAL_BOUND = LOCAL_WAIT + NUM_PORTS - 1;
+  localparam int unsigned LOSS_W = $clog2(LOCAL_BOUND + 2);
+
   // Matrices ending in _col and the pointer masks are [out][in], the rest [in][out]
   port_set_t [NUM_PORTS-1:0] lock_d;
   port_set_t [NUM_PORTS-1:0] lock_q;
@@ -28,6 +40,10 @@ module bk_alloc
   port_set_t                 in_locked;
   port_set_t                 in_ready;
   port_set_t                 out_free;
+  logic                      local_request;
+  logic                      local_urgent;
+  logic [WAIT_W-1:0]         wait_d;
+  logic [WAIT_W-1:0]         wait_q;
 
   // Lowest set bit
   function automatic port_set_t first_one(input port_set_t bits);
@@ -70,10 +86,24 @@ module bk_alloc
 
   // Arbitrate each output from the input past the last winner
   for (genvar out = 0; out < NUM_PORTS; out++) begin : g_arb
-    port_set_t req_ahead;
+    port_set_t req_mesh;
+    port_set_t ahead_all;
+    port_set_t ahead_mesh;
+    port_set_t grant_all;
+    port_set_t grant_mesh;
+    logic      local_yields;
 
-    assign req_ahead      = req_col[out] & ahead_q[out];
-    assign grant_col[out] = (req_ahead != '0) ? first_one(req_ahead) : first_one(req_col[out]);
+    assign req_mesh   = req_col[out] & MESH_PORTS;
+    assign ahead_all  = req_col[out] & ahead_q[out];
+    assign ahead_mesh = req_mesh & ahead_q[out];
+
+    // Arbitrate with and without the local input in parallel to keep the yield off the chain
+    assign grant_all  = (ahead_all != '0) ? first_one(ahead_all) : first_one(req_col[out]);
+    assign grant_mesh = (ahead_mesh != '0) ? first_one(ahead_mesh) : first_one(req_mesh);
+
+    // Hold back the local input while a mesh input wants the same output
+    assign local_yields   = !local_urgent && (req_mesh != '0);
+    assign grant_col[out] = local_yields ? grant_mesh : grant_all;
     assign ahead_d[out]   = (grant_col[out] != '0) ? past(grant_col[out]) : ahead_q[out];
   end
 
@@ -91,13 +121,28 @@ module bk_alloc
     assign lock_d[in]  = grant_row[in] | (tail_pop_i[in] ? '0 : lock_q[in]);
   end
 
+  // Count the local input's cycles without a grant
+  assign local_request = in_ready[LOCAL] && ((req_i[LOCAL] & out_free) != '0);
+  assign local_urgent  = (wait_q == WAIT_W'(LOCAL_WAIT));
+
+  always_comb begin
+    wait_d = wait_q;
+    if (grant_o[LOCAL]) begin
+      wait_d = '0;
+    end else if (local_request && !local_urgent) begin
+      wait_d = wait_q + WAIT_W'(1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q  <= '0;
       ahead_q <= '1;
+      wait_q  <= '0;
     end else begin
       lock_q  <= lock_d;
       ahead_q <= ahead_d;
+      wait_q  <= wait_d;
     end
   end
 
@@ -157,6 +202,53 @@ module bk_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (req_col[port] != '0) |-> (grant_col[port] != '0))
     else $error("bk_alloc: output %0d idle with requests %b", port, req_col[port]);
+
+    // The local input wins over a mesh request only once it is urgent
+    a_local_yields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_col[port][LOCAL] && !local_urgent |-> ((req_col[port] & MESH_PORTS) == '0))
+    else
+      $error("bk_alloc: output %0d granted to the local input over mesh requests %b", port,
+             $sampled(req_col[port]) & MESH_PORTS);
   end
+
+  a_wait_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(LOCAL_WAIT))
+  else $error("bk_alloc: local wait count %0d above %0d", $sampled(wait_q), LOCAL_WAIT);
+
+  // Track the local input's losses on its current choice, which restart on a grant or a new choice
+  port_set_t         local_choice_q;
+  logic [LOSS_W-1:0] local_losses;
+  logic [LOSS_W-1:0] local_losses_d;
+  logic [LOSS_W-1:0] local_losses_q;
+
+  assign local_losses = (req_i[LOCAL] == local_choice_q) ? local_losses_q : '0;
+
+  always_comb begin
+    local_losses_d = local_losses;
+    if (grant_o[LOCAL]) begin
+      local_losses_d = '0;
+    end else if (local_request && local_losses != LOSS_W'(LOCAL_BOUND + 1)) begin
+      local_losses_d = local_losses + LOSS_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_choice_q <= '0;
+      local_losses_q <= '0;
+    end else begin
+      local_choice_q <= req_i[LOCAL];
+      local_losses_q <= local_losses_d;
+    end
+  end
+
+  // A local request is granted by the time other inputs took that output LOCAL_BOUND times
+  a_local_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    local_request && local_losses >= LOSS_W'(LOCAL_BOUND) |-> grant_o[LOCAL])
+  else
+    $error("bk_alloc: local request for output %b lost %0d grants, bound %0d",
+           $sampled(req_i[LOCAL]), $sampled(local_losses) + 1, LOCAL_BOUND);
 
 endmodule
