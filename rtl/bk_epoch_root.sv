@@ -24,11 +24,27 @@ module bk_epoch_root
   input  tree_up_t                tree_up_i
 );
 
-  // Size the stable window to two passes of the reduction
+  // Size the stable window and the poll spacing to two passes of the reduction
+  localparam int unsigned TILES = COLS * ROWS;
   localparam int unsigned DEPTH = (ROWS - 1) + (COLS - 1);
   localparam int unsigned STABLE_WAIT = 2 * DEPTH + 4;
   localparam int unsigned WAIT_W = unsigned'($clog2(STABLE_WAIT + 1));
+  localparam int unsigned POLL_GAP = 2 * DEPTH + 4;
+  localparam int unsigned GAP_W = unsigned'($clog2(POLL_GAP));
   localparam int unsigned EPOCH_COUNT_W = 16;
+
+  // A map word is gathered from the far corner in 2 * DEPTH + 1 cycles
+  localparam int unsigned MAP_WORDS = (TILES + TREE_DATA_W - 1) / TREE_DATA_W;
+  localparam int unsigned MAP_ROUND = 2 * DEPTH + 3;
+  localparam int unsigned STEP_W = unsigned'($clog2(MAP_ROUND));
+  localparam int unsigned WORD_INDEX_W = unsigned'($clog2(MAP_WORDS + 1));
+
+  // Bound every boot phase far above a few changes per tile
+  localparam int unsigned PHASE_LIMIT = (4 * TILES + 8) * POLL_GAP;
+  localparam int unsigned PHASE_CYCLES_W = unsigned'($clog2(PHASE_LIMIT + 1));
+
+  // EPOCH register fields
+  localparam int unsigned EPOCH_TIMEOUT_BIT = 8;
 
   // Address fields
   localparam int unsigned WINDOW_W = 2;
@@ -53,12 +69,29 @@ module bk_epoch_root
   } global_reg_e;
 
   // Sequencer state
-  epoch_phase_e        phase_q;
-  epoch_phase_e        phase_d;
-  logic [WAIT_W-1:0]   wait_q;
-  logic [WAIT_W-1:0]   wait_d;
-  tree_down_t          tree_down_q;
-  tree_down_t          tree_down_d;
+  epoch_phase_e              phase_q;
+  epoch_phase_e              phase_d;
+  logic [WAIT_W-1:0]         wait_q;
+  logic [WAIT_W-1:0]         wait_d;
+  tree_down_t                tree_down_q;
+  tree_down_t                tree_down_d;
+  logic [GAP_W-1:0]          gap_q;
+  logic [GAP_W-1:0]          gap_d;
+  logic                      pending_q;
+  logic                      pending_d;
+  logic [1:0]                quiet_polls_q;
+  logic [1:0]                quiet_polls_d;
+  logic [1:0]                quiet_polls;
+  logic [STEP_W-1:0]         step_q;
+  logic [STEP_W-1:0]         step_d;
+  logic [WORD_INDEX_W-1:0]   word_q;
+  logic [WORD_INDEX_W-1:0]   word_d;
+  logic [TREE_DATA_W-1:0]    gather_q;
+  logic [TREE_DATA_W-1:0]    gather_d;
+  logic [PHASE_CYCLES_W-1:0] phase_cycles_q;
+  logic [PHASE_CYCLES_W-1:0] phase_cycles_d;
+  logic                      timeout_q;
+  logic                      timeout_d;
 
   // APB state
   logic [WINDOW_W-1:0] window;
@@ -76,33 +109,145 @@ module bk_epoch_root
   logic                pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
 
-  // Resume once the whole tree has been stable for the window
+  // Next boot phase
+  function automatic epoch_phase_e next_phase(input epoch_phase_e phase);
+    case (phase)
+      PHASE_BOOT:   return PHASE_FORM;
+      PHASE_FORM:   return PHASE_CLASS;
+      PHASE_CLASS:  return PHASE_EXTEND;
+      PHASE_EXTEND: return PHASE_MAP;
+      PHASE_MAP:    return PHASE_RESUME;
+      default:      return PHASE_RUN;
+    endcase
+  endfunction
+
+  // Announce a phase to every router
+  function automatic tree_down_t phase_command(input epoch_phase_e phase);
+    tree_down_t command;
+    command     = TREE_DOWN_IDLE;
+    command.cmd = TREE_PHASE;
+    command.arg = 8'(phase);
+    return command;
+  endfunction
+
+  // Count quiet polls, reading each reduction just before the next poll leaves
+  assign quiet_polls = (pending_q && tree_up_i.stable) ? quiet_polls_q + 2'd1 : 2'd0;
+
   always_comb begin
-    phase_d     = phase_q;
-    wait_d      = wait_q;
-    tree_down_d = TREE_DOWN_IDLE;
-    if (phase_q == PHASE_BOOT) begin
-      if (!tree_up_i.stable) begin
-        wait_d = '0;
-      end else if (32'(wait_q) != STABLE_WAIT) begin
-        wait_d = wait_q + WAIT_W'(1'b1);
+    phase_d       = phase_q;
+    wait_d        = wait_q;
+    gap_d         = gap_q;
+    pending_d     = pending_q;
+    quiet_polls_d = quiet_polls_q;
+    step_d        = step_q;
+    word_d        = word_q;
+    gather_d      = gather_q;
+    tree_down_d   = TREE_DOWN_IDLE;
+    case (phase_q)
+
+      // Wait until the whole tree has been stable for the window
+      PHASE_BOOT: begin
+        if (!tree_up_i.stable) begin
+          wait_d = '0;
+        end else if (32'(wait_q) != STABLE_WAIT) begin
+          wait_d = wait_q + WAIT_W'(1'b1);
+        end
+        if (32'(wait_q) == STABLE_WAIT) begin
+          phase_d = PHASE_FORM;
+        end
       end
-      if (32'(wait_q) == STABLE_WAIT) begin
+
+      // Poll until two polls in a row find every router quiet
+      PHASE_FORM, PHASE_CLASS, PHASE_EXTEND: begin
+        if (gap_q == '0) begin
+          if (quiet_polls == 2'd2) begin
+            phase_d = next_phase(phase_q);
+          end else begin
+            tree_down_d.cmd = TREE_POLL;
+            gap_d           = GAP_W'(POLL_GAP - 1);
+            pending_d       = 1'b1;
+            quiet_polls_d   = quiet_polls;
+          end
+        end else begin
+          gap_d = gap_q - GAP_W'(1'b1);
+        end
+      end
+
+      // Gather one map word per round and broadcast it
+      PHASE_MAP: begin
+        step_d   = (32'(step_q) == MAP_ROUND - 1) ? '0 : step_q + STEP_W'(1'b1);
+        gather_d = gather_q | tree_up_i.rdata;
+        if (step_q == '0) begin
+          tree_down_d.cmd  = TREE_MAP;
+          tree_down_d.arg  = MAP_GATHER;
+          tree_down_d.addr = TREE_ADDR_W'(word_q);
+          gather_d         = '0;
+        end else if (32'(step_q) == MAP_ROUND - 1) begin
+          tree_down_d.cmd   = TREE_MAP;
+          tree_down_d.arg   = MAP_LOAD;
+          tree_down_d.addr  = TREE_ADDR_W'(word_q);
+          tree_down_d.wdata = gather_q | tree_up_i.rdata;
+          word_d            = word_q + WORD_INDEX_W'(1);
+          if (32'(word_q) == MAP_WORDS - 1) begin
+            phase_d = PHASE_RESUME;
+          end
+        end
+      end
+
+      // Open every ingress
+      PHASE_RESUME: begin
         tree_down_d.cmd = TREE_RESUME;
         phase_d         = PHASE_RUN;
+      end
+
+      default: begin
+      end
+    endcase
+
+    // Start each phase with its command and fresh counters
+    if (phase_d != phase_q) begin
+      gap_d         = '0;
+      pending_d     = 1'b0;
+      quiet_polls_d = '0;
+      step_d        = '0;
+      word_d        = '0;
+      if (phase_d inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP}) begin
+        tree_down_d = phase_command(phase_d);
       end
     end
   end
 
+  // Flag a phase that runs past its bound, without leaving it
+  assign phase_cycles_d = (phase_d != phase_q) ? '0
+                        : (32'(phase_cycles_q) == PHASE_LIMIT) ? phase_cycles_q
+                        : phase_cycles_q + PHASE_CYCLES_W'(1'b1);
+  assign timeout_d = timeout_q || (phase_q != PHASE_RUN && 32'(phase_cycles_q) == PHASE_LIMIT);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q     <= PHASE_BOOT;
-      wait_q      <= '0;
-      tree_down_q <= TREE_DOWN_IDLE;
+      phase_q        <= PHASE_BOOT;
+      wait_q         <= '0;
+      tree_down_q    <= TREE_DOWN_IDLE;
+      gap_q          <= '0;
+      pending_q      <= 1'b0;
+      quiet_polls_q  <= '0;
+      step_q         <= '0;
+      word_q         <= '0;
+      gather_q       <= '0;
+      phase_cycles_q <= '0;
+      timeout_q      <= 1'b0;
     end else begin
-      phase_q     <= phase_d;
-      wait_q      <= wait_d;
-      tree_down_q <= tree_down_d;
+      phase_q        <= phase_d;
+      wait_q         <= wait_d;
+      tree_down_q    <= tree_down_d;
+      gap_q          <= gap_d;
+      pending_q      <= pending_d;
+      quiet_polls_q  <= quiet_polls_d;
+      step_q         <= step_d;
+      word_q         <= word_d;
+      gather_q       <= gather_d;
+      phase_cycles_q <= phase_cycles_d;
+      timeout_q      <= timeout_d;
     end
   end
 
@@ -140,9 +285,10 @@ module bk_epoch_root
     build1[20:16] = 5'(MAX_LEN);
     build1[27:24] = 4'(REGION_RECORDS);
 
-    epoch         = '0;
-    epoch[3:0]    = phase_q;
-    epoch[31:16]  = EPOCH_COUNT_W'(0);
+    epoch                    = '0;
+    epoch[3:0]               = phase_q;
+    epoch[EPOCH_TIMEOUT_BIT] = timeout_q;
+    epoch[31:16]             = EPOCH_COUNT_W'(0);
   end
 
   always_comb begin
@@ -201,8 +347,7 @@ module bk_epoch_root
     tree_up_i.idle,
     tree_up_i.retire,
     tree_up_i.rvalid,
-    tree_up_i.rerr,
-    tree_up_i.rdata
+    tree_up_i.rerr
   };
 
   // APB protocol
@@ -245,14 +390,61 @@ module bk_epoch_root
   else $error("bk_epoch_root: prdata not zero outside a read completion");
 
   // Sequencer
-  a_resume_from_boot :
+  a_phase_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tree_down_o.cmd == TREE_RESUME |-> phase_q == PHASE_RUN && $past(phase_q == PHASE_BOOT))
-  else $error("bk_epoch_root: resume sent outside the boot phase");
+    phase_q != $past(phase_q) |-> phase_q == next_phase($past(phase_q)))
+  else $error("bk_epoch_root: phase %0d follows phase %0d", phase_q, $past(phase_q));
 
-  a_resume_window :
+  a_phase_announced :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !tree_up_i.stable |=> (tree_down_o.cmd != TREE_RESUME) [* STABLE_WAIT])
-  else $error("bk_epoch_root: resume sent before the stable window elapsed");
+    phase_q != $past(phase_q) && phase_q inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP}
+      |-> tree_down_o.cmd == TREE_PHASE && tree_down_o.arg == 8'(phase_q))
+  else $error("bk_epoch_root: phase %0d entered without its command", phase_q);
+
+  a_phase_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_q != $past(phase_q) && $past(phase_q) inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND}
+      |-> $past(pending_q && tree_up_i.stable && quiet_polls_q == 2'd1))
+  else $error("bk_epoch_root: phase %0d left without two quiet polls", $past(phase_q));
+
+  a_boot_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_q == PHASE_BOOT && !tree_up_i.stable |=> (phase_q == PHASE_BOOT) [* STABLE_WAIT])
+  else $error("bk_epoch_root: boot left before the stable window elapsed");
+
+  a_poll_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tree_down_o.cmd == TREE_POLL |-> phase_q inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND})
+  else $error("bk_epoch_root: poll sent in phase %0d", phase_q);
+
+  a_poll_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tree_down_o.cmd == TREE_POLL |=> (tree_down_o.cmd != TREE_POLL) [* POLL_GAP - 1])
+  else $error("bk_epoch_root: polls closer than %0d cycles", POLL_GAP);
+
+  a_resume_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tree_down_o.cmd == TREE_RESUME |-> phase_q == PHASE_RUN && $past(phase_q == PHASE_RESUME))
+  else $error("bk_epoch_root: resume sent outside the resume phase");
+
+  a_timeout_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_q |=> timeout_q)
+  else $error("bk_epoch_root: timeout flag cleared before reset");
+
+  // Every map word goes out before the resume
+  logic [WORD_INDEX_W-1:0] loads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loads_q <= '0;
+    end else if (tree_down_o.cmd == TREE_MAP && tree_down_o.arg == MAP_LOAD) begin
+      loads_q <= loads_q + WORD_INDEX_W'(1);
+    end
+  end
+
+  a_map_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tree_down_o.cmd == TREE_RESUME |-> 32'(loads_q) == MAP_WORDS)
+  else $error("bk_epoch_root: resume after %0d of %0d map words", loads_q, MAP_WORDS);
 
 endmodule

@@ -9,22 +9,23 @@ module bk_ingress
   parameter int unsigned  FIFO_DEPTH = 4,
   localparam int unsigned COUNT_W    = 16
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  coord_t             coord_i,
-  input  logic               open_i,
-  input  logic               enabled_i,
-  input  logic               inj_tvalid_i,
-  output logic               inj_tready_o,
-  input  logic [FLIT_W-1:0]  inj_tdata_i,
-  input  logic               inj_tlast_i,
-  output logic               err_valid_o,
-  input  logic               err_ready_i,
-  output err_resp_t          err_data_o,
-  output link_ctl_t          loc_ctl_o,
-  output logic [FLIT_W-1:0]  loc_data_o,
-  input  logic               loc_credit_i,
-  output logic [COUNT_W-1:0] mismatch_count_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  coord_t                    coord_i,
+  input  logic                      open_i,
+  input  logic                      enabled_i,
+  input  logic [ROWS-1:0][COLS-1:0] disabled_map_i,
+  input  logic                      inj_tvalid_i,
+  output logic                      inj_tready_o,
+  input  logic [FLIT_W-1:0]         inj_tdata_i,
+  input  logic                      inj_tlast_i,
+  output logic                      err_valid_o,
+  input  logic                      err_ready_i,
+  output err_resp_t                 err_data_o,
+  output link_ctl_t                 loc_ctl_o,
+  output logic [FLIT_W-1:0]         loc_data_o,
+  input  logic                      loc_credit_i,
+  output logic [COUNT_W-1:0]        mismatch_count_o
 );
 
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
@@ -60,7 +61,11 @@ module bk_ingress
   logic [LEN_W-1:0]    remain_d;
   head_t               head_q;
 
+  // Disabled map padded to the coordinate range
+  logic [MAX_ROWS-1:0][MAX_COLS-1:0] map_full;
+
   // Beat decisions
+  logic                dst_disabled;
   head_t               front_head;
   head_t               forward_head;
   logic                is_head;
@@ -91,6 +96,16 @@ module bk_ingress
   assign front_head = head_t'(front_data_q[HEAD_W-1:0]);
   assign is_head    = kind_q == BEAT_HEAD;
 
+  // Look up the destination, reading tiles outside the mesh as enabled
+  always_comb begin
+    map_full = '0;
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      map_full[row][COLS-1:0] = disabled_map_i[row];
+    end
+  end
+
+  assign dst_disabled = map_full[front_head.dst.y][front_head.dst.x];
+
   always_comb begin
     if (!enabled_i) begin
       refuse_code = ERR_SRC_DISABLED;
@@ -98,6 +113,8 @@ module bk_ingress
       refuse_code = ERR_LEN_INVALID;
     end else if (32'(front_head.dst.x) >= COLS || 32'(front_head.dst.y) >= ROWS) begin
       refuse_code = ERR_DST_OUTSIDE;
+    end else if (dst_disabled) begin
+      refuse_code = ERR_DST_DISABLED;
     end else begin
       refuse_code = ERR_NONE;
     end
@@ -362,6 +379,15 @@ module bk_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     loc_ctl_o.valid && !loc_ctl_o.head && 32'(worm_flits_q) == MAX_LEN - 1 |-> loc_ctl_o.tail)
   else $error("bk_ingress: flit MAX_LEN is not a tail");
+
+  a_dst_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send && is_head |-> !dst_disabled)
+  else $error("bk_ingress: packet for disabled tile (%0d,%0d) entered the network",
+               front_head.dst.x, front_head.dst.y);
+
+  a_src_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> enabled_i)
+  else $error("bk_ingress: disabled tile sent a flit into the network");
 
   a_ctl_framing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

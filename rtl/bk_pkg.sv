@@ -71,11 +71,26 @@ package bk_pkg;
     logic [NUM_DIRS-1:0]  need_right;
   } route_t;
 
+  // Region exchange toward one neighbor. low and high carry the sender's
+  // component box while it is disabled, else its side region toward east and
+  // west and the probed region toward north and south.
+  typedef struct packed {
+    logic               relay;
+    logic               sacrifice;
+    logic               ring;
+    logic               probe;
+    logic               reply;
+    logic [COORD_W-1:0] ref_row;
+    coord_t             low;
+    coord_t             high;
+  } region_side_t;
+
   // Sideband toward one neighbor, registered at the sender
   typedef struct packed {
-    logic alive;
-    logic perm_left;
-    logic perm_right;
+    logic         alive;
+    logic         perm_left;
+    logic         perm_right;
+    region_side_t region;
   } side_t;
 
   // Bead position relative to a node
@@ -178,6 +193,10 @@ package bk_pkg;
     logic                   rerr;
     logic [TREE_DATA_W-1:0] rdata;
   } tree_up_t;
+
+  // Map command operation in arg
+  localparam logic [7:0] MAP_GATHER = 8'd0;
+  localparam logic [7:0] MAP_LOAD = 8'd1;
 
   localparam tree_down_t TREE_DOWN_IDLE = '{
     cmd: TREE_NOP,

@@ -1,128 +1,377 @@
-// Node status, connectivity and regions
+// Node status, fault regions and connectivity
 
 module bk_region
   import bk_pkg::*;
 #(
-  parameter int unsigned COLS = 12,
-  parameter int unsigned ROWS = 8
+    parameter int unsigned COLS = 12,
+    parameter int unsigned ROWS = 8
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  coord_t                           coord_i,
-  input  logic                             harvest_i,
-  input  logic                             retire_req_i,
-  input  logic        [NUM_DIRS-1:0]       nbr_alive_i,
-  output logic                             alive_o,
-  output node_status_t                     status_o,
-  output logic        [NUM_DIRS-1:0]       conn_o,
-  output region_rec_t [REGION_RECORDS-1:0] rec_o,
-  output logic                             bead_init_o,
-  output bead_pos_e                        cw_init_o,
-  output bead_pos_e                        ccw_init_o,
-  output logic                             ready_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  coord_t                            coord_i,
+    input  logic                              harvest_i,
+    input  logic                              retire_req_i,
+    input  logic         [      NUM_DIRS-1:0] nbr_alive_i,
+    input  region_side_t [      NUM_DIRS-1:0] rside_i,
+    output region_side_t [      NUM_DIRS-1:0] rside_o,
+    input  epoch_phase_e                      phase_i,
+    input  logic                              poll_i,
+    output logic                              quiet_o,
+    output logic                              alive_o,
+    output node_status_t                      status_o,
+    output logic         [      NUM_DIRS-1:0] conn_o,
+    output region_rec_t  [REGION_RECORDS-1:0] rec_o,
+    output logic                              bead_init_o,
+    output bead_pos_e                         cw_init_o,
+    output bead_pos_e                         ccw_init_o,
+    output logic                              ready_o
 );
 
-  // Every router samples its fault at the first edge after reset and the
-  // neighbors' alive registers arrive with it. conn_q takes them at the second
-  // edge, so the bead pulse leaves its register at the third, one cycle after
-  // the connectivity is final.
+  localparam int unsigned TILES = COLS * ROWS;
+  localparam int unsigned DEPTH = (COLS - 1) + (ROWS - 1);
+
+  // Every router samples its fault at the first edge after reset, and the
+  // neighbors' alive registers arrive one edge later, so ready_o says the boot
+  // status of this node and its neighbors is in place for formation.
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  logic                sampled_d;
-  logic                sampled_q;
-  logic                harvested_d;
-  logic                harvested_q;
-  logic                retired_d;
-  logic                retired_q;
-  logic                alive_d;
-  logic                alive_q;
-  logic [NUM_DIRS-1:0] inside_mesh;
-  logic [NUM_DIRS-1:0] conn_d;
-  logic [NUM_DIRS-1:0] conn_q;
-  logic [SETTLE_W-1:0] settle_d;
-  logic [SETTLE_W-1:0] settle_q;
-  logic                bead_init_d;
-  logic                bead_init_q;
-  logic                ready_d;
-  logic                ready_q;
-  logic                segment_bottom;
-  logic                segment_top;
+  // A partition is decided on the final box of its rectangle, but no node can
+  // see when the rules have stopped, so the cut waits a bound counted from
+  // the node's own start of PHASE_FORM. Entry skew is at most DEPTH, the
+  // rules add a node at least every second cycle until they stop, and a box
+  // then crosses its component in fewer than TILES cycles. A node disabled by
+  // a rule after RULES_DONE can only have been reached by a cut, so it counts
+  // as sacrificed.
+  localparam int unsigned RULES_DONE = DEPTH + 2 * TILES;
+  localparam int unsigned CUT_WAIT = RULES_DONE + DEPTH + TILES;
+  localparam int unsigned WAIT_W = $clog2(CUT_WAIT + 1);
 
-  // Sample the boot fault set once
+  localparam logic [COORD_W-1:0] TOP_ROW = COORD_W'(ROWS - 1);
+  localparam logic [COORD_W-1:0] EAST_COL = COORD_W'(COLS - 1);
+
+  typedef struct packed {
+    coord_t low;
+    coord_t high;
+  } box_t;
+
+  logic                        sampled_d;
+  logic                        sampled_q;
+  logic                        harvested_d;
+  logic                        harvested_q;
+  logic                        retired_d;
+  logic                        retired_q;
+  logic                        disabled_d;
+  logic                        disabled_q;
+  logic                        sacrificed_d;
+  logic                        sacrificed_q;
+  logic                        alive_d;
+  logic                        alive_q;
+  box_t                        box_d;
+  box_t                        box_q;
+  logic         [NUM_DIRS-1:0] relay_d;
+  logic         [NUM_DIRS-1:0] relay_q;
+  logic         [NUM_DIRS-1:0] flood_d;
+  logic         [NUM_DIRS-1:0] flood_q;
+  logic         [  WAIT_W-1:0] wait_d;
+  logic         [  WAIT_W-1:0] wait_q;
+  epoch_phase_e                phase_q;
+  logic                        changed_d;
+  logic                        changed_q;
+  logic         [NUM_DIRS-1:0] inside_mesh;
+  logic         [NUM_DIRS-1:0] conn_d;
+  logic         [NUM_DIRS-1:0] conn_q;
+  logic         [SETTLE_W-1:0] settle_d;
+  logic         [SETTLE_W-1:0] settle_q;
+  logic                        bead_init_d;
+  logic                        bead_init_q;
+  logic                        ready_d;
+  logic                        ready_q;
+
+  logic                        forming;
+  logic                        form_start;
+  logic                        rules_done;
+  logic                        cut_ready;
+  logic         [NUM_DIRS-1:0] nbr_disabled;
+  logic         [NUM_DIRS-1:0] far_disabled;
+  logic         [NUM_DIRS-1:0] flood_in;
+  logic                        rule_fires;
+  logic                        flooded;
+  box_t                        box_base;
+  box_t         [NUM_DIRS-1:0] box_nbr;
+  box_t                        box_upper;
+  box_t                        box_lower;
+  box_t                        box_merged;
+  logic                        cut_north_south;
+  logic                        cut_west_east;
+  logic         [   COORD_W:0] col_sum;
+  logic         [   COORD_W:0] row_sum;
+  logic                        west_smaller;
+  logic                        south_smaller;
+  logic         [NUM_DIRS-1:0] cut_dir;
+  logic                        pending;
+  logic                        ring_change;
+  region_side_t [NUM_DIRS-1:0] ring_side;
+
+  function automatic int unsigned opposite(input int unsigned dir);
+    return (dir + 2) % NUM_DIRS;
+  endfunction
+
+  function automatic coord_t coord_min(input coord_t a, input coord_t b);
+    coord_t c;
+    c.x = (b.x < a.x) ? b.x : a.x;
+    c.y = (b.y < a.y) ? b.y : a.y;
+    return c;
+  endfunction
+
+  function automatic coord_t coord_max(input coord_t a, input coord_t b);
+    coord_t c;
+    c.x = (b.x > a.x) ? b.x : a.x;
+    c.y = (b.y > a.y) ? b.y : a.y;
+    return c;
+  endfunction
+
+  function automatic box_t box_union(input box_t a, input box_t b);
+    box_t c;
+    c.low  = coord_min(a.low, b.low);
+    c.high = coord_max(a.high, b.high);
+    return c;
+  endfunction
+
+  // Track phase entries
+  assign forming    = phase_i == PHASE_FORM;
+  assign form_start = forming && phase_q != PHASE_FORM;
+  assign rules_done = 32'(wait_q) >= RULES_DONE;
+  assign cut_ready  = 32'(wait_q) == CUT_WAIT;
+
   always_comb begin
-    sampled_d   = sampled_q;
-    harvested_d = harvested_q;
-    retired_d   = retired_q;
+    wait_d = wait_q;
+    if (form_start) begin
+      wait_d = '0;
+    end else if (forming && !cut_ready) begin
+      wait_d = wait_q + 1'b1;
+    end
+  end
+
+  // Find neighbors inside the mesh
+  assign inside_mesh[NORTH] = coord_i.y != TOP_ROW;
+  assign inside_mesh[EAST] = coord_i.x != EAST_COL;
+  assign inside_mesh[SOUTH] = coord_i.y != '0;
+  assign inside_mesh[WEST] = coord_i.x != '0;
+
+  assign nbr_disabled = inside_mesh & ~nbr_alive_i;
+
+  // Read the relayed status two hops away and the partition floods
+  for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_exchange
+    assign far_disabled[dir] = rside_i[dir].relay;
+    assign flood_in[dir] = rside_i[dir].sacrifice;
+    assign box_nbr[dir] = nbr_disabled[dir] ? box_t
+'{low: rside_i[dir].low, high: rside_i[dir].high}
+        : box_base;
+  end
+
+  // Apply both rules of the fault model
+  always_comb begin
+    logic two_faulty;
+    logic horizontal;
+    logic vertical;
+    logic far_horizontal;
+    logic far_vertical;
+    two_faulty = (nbr_disabled[NORTH] && (nbr_disabled[EAST] || nbr_disabled[SOUTH]
+                                          || nbr_disabled[WEST]))
+              || (nbr_disabled[EAST] && (nbr_disabled[SOUTH] || nbr_disabled[WEST]))
+              || (nbr_disabled[SOUTH] && nbr_disabled[WEST]);
+    horizontal = nbr_disabled[EAST] || nbr_disabled[WEST];
+    vertical = nbr_disabled[NORTH] || nbr_disabled[SOUTH];
+    far_horizontal = far_disabled[EAST] || far_disabled[WEST];
+    far_vertical = far_disabled[NORTH] || far_disabled[SOUTH];
+    rule_fires = forming && !disabled_q
+              && (two_faulty || (horizontal && far_vertical) || (vertical && far_horizontal));
+  end
+
+  assign flooded = forming && (flood_in != '0);
+
+  // Grow the box of the faulty component
+  assign box_base = disabled_q ? box_q : box_t'{low: coord_i, high: coord_i};
+  assign box_upper = box_union(box_base, box_union(box_nbr[NORTH], box_nbr[EAST]));
+  assign box_lower = box_union(box_nbr[SOUTH], box_nbr[WEST]);
+  assign box_merged = box_union(box_upper, box_lower);
+
+  // Cut the mesh where a rectangle spans it, giving up the smaller side
+  assign cut_north_south = box_q.low.y == '0 && box_q.high.y == TOP_ROW
+                        && box_q.low.x != '0 && box_q.high.x != EAST_COL;
+  assign cut_west_east   = box_q.low.x == '0 && box_q.high.x == EAST_COL
+                        && box_q.low.y != '0 && box_q.high.y != TOP_ROW;
+  assign col_sum = {1'b0, box_q.low.x} + {1'b0, box_q.high.x};
+  assign row_sum = {1'b0, box_q.low.y} + {1'b0, box_q.high.y};
+  assign west_smaller = 32'(col_sum) < COLS - 1;
+  assign south_smaller = 32'(row_sum) < ROWS - 1;
+
+  always_comb begin
+    cut_dir = '0;
+    if (disabled_q && cut_north_south) begin
+      if (west_smaller) cut_dir[WEST] = 1'b1;
+      else cut_dir[EAST] = 1'b1;
+    end else if (disabled_q && cut_west_east) begin
+      if (south_smaller) cut_dir[SOUTH] = 1'b1;
+      else cut_dir[NORTH] = 1'b1;
+    end
+  end
+
+  assign pending = forming && !cut_ready && (cut_dir != '0);
+
+  // Sample the boot fault set once, then form
+  always_comb begin
+    sampled_d    = sampled_q;
+    harvested_d  = harvested_q;
+    retired_d    = retired_q;
+    disabled_d   = disabled_q;
+    sacrificed_d = sacrificed_q;
+    box_d        = box_q;
+    flood_d      = flood_q;
     if (!sampled_q) begin
       sampled_d   = 1'b1;
       harvested_d = harvest_i;
       retired_d   = retire_req_i;
+      disabled_d  = harvest_i || retire_req_i;
+      box_d       = '{low: coord_i, high: coord_i};
+    end else if (forming) begin
+      disabled_d   = disabled_q || rule_fires || flooded;
+      sacrificed_d = sacrificed_q || (!disabled_q && (flooded || (rule_fires && rules_done)));
+      if (disabled_d) begin
+        box_d = box_merged;
+      end
+      for (int dir = 0; dir < NUM_DIRS; dir++) begin
+        flood_d[dir] = flood_q[dir] || flood_in[opposite(dir)] || (cut_ready && cut_dir[dir]);
+      end
     end
   end
 
-  assign alive_d = sampled_d && !harvested_d && !retired_d;
+  assign alive_d = sampled_d && !disabled_d;
+  assign relay_d = nbr_disabled;
 
-  // Find neighbors inside the mesh
-  assign inside_mesh[NORTH] = 32'(coord_i.y) < ROWS - 1;
-  assign inside_mesh[EAST]  = 32'(coord_i.x) < COLS - 1;
-  assign inside_mesh[SOUTH] = coord_i.y != '0;
-  assign inside_mesh[WEST]  = coord_i.x != '0;
-
+  // Connectivity follows the neighbors
   assign conn_d = inside_mesh & nbr_alive_i;
 
-  // Count to the bead pulse
-  assign settle_d    = (settle_q == SETTLE_W'(SETTLE_CYCLES)) ? settle_q : settle_q + 1'b1;
-  assign bead_init_d = settle_q == SETTLE_W'(SETTLE_CYCLES - 1);
-  assign ready_d     = ready_q || bead_init_d;
+  // Count to ready
+  assign settle_d = (settle_q == SETTLE_W'(SETTLE_CYCLES)) ? settle_q : settle_q + 1'b1;
+  assign ready_d = ready_q || (settle_q == SETTLE_W'(SETTLE_CYCLES - 1));
+
+  // Pulse the bead load on entering the map phase
+  assign bead_init_d = phase_i == PHASE_MAP && phase_q != PHASE_MAP;
+
+  // Keep a change until the next poll has seen it
+  assign changed_d = (disabled_d != disabled_q) || (box_d != box_q) || (flood_d != flood_q)
+                  || (relay_d != relay_q) || ring_change || (changed_q && !poll_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sampled_q   <= 1'b0;
-      harvested_q <= 1'b0;
-      retired_q   <= 1'b0;
-      alive_q     <= 1'b0;
-      conn_q      <= '0;
-      settle_q    <= '0;
-      bead_init_q <= 1'b0;
-      ready_q     <= 1'b0;
+      sampled_q    <= 1'b0;
+      harvested_q  <= 1'b0;
+      retired_q    <= 1'b0;
+      disabled_q   <= 1'b0;
+      sacrificed_q <= 1'b0;
+      alive_q      <= 1'b0;
+      box_q        <= '0;
+      relay_q      <= '0;
+      flood_q      <= '0;
+      wait_q       <= '0;
+      phase_q      <= PHASE_BOOT;
+      changed_q    <= 1'b1;
+      conn_q       <= '0;
+      settle_q     <= '0;
+      bead_init_q  <= 1'b0;
+      ready_q      <= 1'b0;
     end else begin
-      sampled_q   <= sampled_d;
-      harvested_q <= harvested_d;
-      retired_q   <= retired_d;
-      alive_q     <= alive_d;
-      conn_q      <= conn_d;
-      settle_q    <= settle_d;
-      bead_init_q <= bead_init_d;
-      ready_q     <= ready_d;
+      sampled_q    <= sampled_d;
+      harvested_q  <= harvested_d;
+      retired_q    <= retired_d;
+      disabled_q   <= disabled_d;
+      sacrificed_q <= sacrificed_d;
+      alive_q      <= alive_d;
+      box_q        <= box_d;
+      relay_q      <= relay_d;
+      flood_q      <= flood_d;
+      wait_q       <= wait_d;
+      phase_q      <= phase_i;
+      changed_q    <= changed_d;
+      conn_q       <= conn_d;
+      settle_q     <= settle_d;
+      bead_init_q  <= bead_init_d;
+      ready_q      <= ready_d;
     end
   end
 
-  // Status and sideband
+  // Rings, extensions and records
+  bk_region_ring #(
+      .COLS(COLS),
+      .ROWS(ROWS)
+  ) u_ring (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .coord_i       (coord_i),
+      .clear_i       (forming),
+      .class_i       (phase_i == PHASE_CLASS),
+      .extend_i      (phase_i == PHASE_EXTEND),
+      .enabled_i     (status_o.enabled),
+      .nbr_disabled_i(nbr_disabled),
+      .rside_i       (rside_i),
+      .rside_o       (ring_side),
+      .rec_o         (rec_o),
+      .change_o      (ring_change)
+  );
+
+  // Drive the exchange from registers only
+  always_comb begin
+    for (int dir = 0; dir < NUM_DIRS; dir++) begin
+      rside_o[dir]           = ring_side[dir];
+      rside_o[dir].relay     = relay_q[opposite(dir)];
+      rside_o[dir].sacrifice = flood_q[dir];
+      if (disabled_q) begin
+        rside_o[dir].low  = box_q.low;
+        rside_o[dir].high = box_q.high;
+      end
+    end
+  end
+
+  // Status and connectivity
   assign status_o = '{
-    enabled: sampled_q && !harvested_q && !retired_q,
-    harvested: harvested_q,
-    retired: retired_q,
-    sacrificed: 1'b0
-  };
-  assign alive_o  = alive_q;
-  assign conn_o   = conn_q;
-  assign rec_o    = '0;
+          enabled: sampled_q && !disabled_q,
+          harvested: harvested_q,
+          retired: retired_q,
+          sacrificed: sacrificed_q
+      };
+  assign alive_o = alive_q;
+  assign conn_o = conn_q;
+  assign quiet_o = !changed_q && !pending;
 
   // Place the beads at the segment ends
-  assign segment_bottom = !conn_q[SOUTH];
-  assign segment_top    = !conn_q[NORTH];
-  assign cw_init_o      = segment_bottom ? BEAD_HERE : BEAD_BELOW;
-  assign ccw_init_o     = segment_top ? BEAD_HERE : BEAD_ABOVE;
-  assign bead_init_o    = bead_init_q;
-  assign ready_o        = ready_q;
+  assign cw_init_o = conn_q[SOUTH] ? BEAD_BELOW : BEAD_HERE;
+  assign ccw_init_o = conn_q[NORTH] ? BEAD_ABOVE : BEAD_HERE;
+  assign bead_init_o = bead_init_q;
+  assign ready_o = ready_q;
 
   // Status consistency
   a_enabled_not_faulty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     status_o.enabled |-> !status_o.harvested && !status_o.retired && !status_o.sacrificed)
-  else $error("bk_region: enabled node also marked harvested %b retired %b sacrificed %b",
-               status_o.harvested, status_o.retired, status_o.sacrificed);
+  else
+    $error(
+        "bk_region: enabled node also marked harvested %b retired %b sacrificed %b",
+        status_o.harvested,
+        status_o.retired,
+        status_o.sacrificed
+    );
+
+  a_faulty_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    status_o.harvested || status_o.retired || status_o.sacrificed |-> disabled_q)
+  else $error("bk_region: node (%0d,%0d) marked faulty but not disabled", coord_i.x, coord_i.y);
+
+  a_sacrificed_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    status_o.sacrificed |-> !status_o.harvested && !status_o.retired)
+  else $error("bk_region: node (%0d,%0d) sacrificed although faulty", coord_i.x, coord_i.y);
 
   a_alive_sampled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alive_o |-> sampled_q)
@@ -133,25 +382,95 @@ module bk_region
   else $error("bk_region: alive %b disagrees with enabled %b", alive_o, status_o.enabled);
 
   a_fault_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sampled_q |=> $stable(harvested_q) && $stable(retired_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q |=> $stable(
+      harvested_q
+  ) && $stable(
+      retired_q
+  ))
   else $error("bk_region: sampled fault set changed before reset");
 
-  // One bead pulse per reset
-  a_bead_init_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bead_init_o |-> $rose(ready_o))
-  else $error("bk_region: bead init pulse after ready");
+  // The disabled set and the boxes only grow
+  a_disabled_monotone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disabled_q |=> disabled_q && $stable(
+      status_o.harvested
+  ) && $stable(
+      status_o.retired
+  ) && (status_o.sacrificed || !$past(
+      status_o.sacrificed
+  )))
+  else $error("bk_region: node (%0d,%0d) came back or lost its status", coord_i.x, coord_i.y);
+
+  a_box_grows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disabled_q |=> box_q.low.x <= $past(
+      box_q.low.x
+  ) && box_q.low.y <= $past(
+      box_q.low.y
+  ) && box_q.high.x >= $past(
+      box_q.high.x
+  ) && box_q.high.y >= $past(
+      box_q.high.y
+  ))
+  else $error("bk_region: node (%0d,%0d) box shrank", coord_i.x, coord_i.y);
+
+  a_box_holds_node :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    disabled_q |-> box_q.low.x <= coord_i.x && coord_i.x <= box_q.high.x
+                && box_q.low.y <= coord_i.y && coord_i.y <= box_q.high.y
+                && 32'(box_q.high.x) < COLS && 32'(box_q.high.y) < ROWS)
+  else
+    $error(
+        "bk_region: node (%0d,%0d) outside its box (%0d,%0d)..(%0d,%0d)",
+        coord_i.x,
+        coord_i.y,
+        box_q.low.x,
+        box_q.low.y,
+        box_q.high.x,
+        box_q.high.y
+    );
+
+  // Formation changes nothing outside its phase
+  a_form_in_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !forming |=> $stable(
+      disabled_q
+  ) && $stable(
+      box_q
+  ) && $stable(
+      flood_q
+  ))
+  else $error("bk_region: node (%0d,%0d) formed outside PHASE_FORM", coord_i.x, coord_i.y);
+
+  // A phase ends only when the node is quiet
+  a_cut_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_q == PHASE_FORM && phase_i != PHASE_FORM |-> !pending)
+  else $error("bk_region: node (%0d,%0d) left PHASE_FORM before its cut", coord_i.x, coord_i.y);
+
+  // Beads
+  a_bead_init_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bead_init_o |-> phase_q == PHASE_MAP)
+  else $error("bk_region: bead init outside the map phase");
+
+  a_one_node_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bead_init_o && status_o.enabled && !conn_o[NORTH] && !conn_o[SOUTH]
+    |-> cw_init_o == BEAD_HERE && ccw_init_o == BEAD_HERE)
+  else $error("bk_region: one-node segment at (%0d,%0d) without both beads", coord_i.x, coord_i.y);
 
   a_ready_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |=> ready_o)
   else $error("bk_region: ready fell before reset");
 
-  // Connectivity settled before the beads are placed
+  // Connectivity settles with formation
   a_conn_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ready_o |-> $stable(conn_o) && $stable(nbr_alive_i))
-  else $error("bk_region: connectivity changed after bead init, conn %b alive %b",
-               conn_o, nbr_alive_i);
+    ready_o && phase_i inside {PHASE_CLASS, PHASE_EXTEND, PHASE_MAP, PHASE_RESUME, PHASE_RUN}
+    |-> $stable(
+      conn_o
+  ))
+  else
+    $error(
+        "bk_region: connectivity changed after formation, conn %b alive %b", conn_o, nbr_alive_i
+    );
 
   a_conn_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (conn_o & ~inside_mesh) == '0)

@@ -57,6 +57,11 @@ module bk_router
   logic        [NUM_TURNS-1:0]       perm;
   logic        [NUM_DIRS-1:0]        exp_left;
   logic        [NUM_DIRS-1:0]        exp_right;
+  region_side_t [NUM_DIRS-1:0]       rside_in;
+  region_side_t [NUM_DIRS-1:0]       rside_out;
+  epoch_phase_e                      phase;
+  logic                              poll;
+  logic                              quiet;
 
   // Data path
   link_ctl_t   [NUM_PORTS-1:0]              wr_ctl;
@@ -89,7 +94,13 @@ module bk_router
     assign nbr_alive[dir] = side_i[dir].alive;
     assign nbr_left[dir]  = side_i[dir].perm_left;
     assign nbr_right[dir] = side_i[dir].perm_right;
-    assign side_o[dir]    = '{alive: alive, perm_left: exp_left[dir], perm_right: exp_right[dir]};
+    assign rside_in[dir]  = side_i[dir].region;
+    assign side_o[dir]    = '{
+      alive: alive,
+      perm_left: exp_left[dir],
+      perm_right: exp_right[dir],
+      region: rside_out[dir]
+    };
   end
 
   bk_region #(
@@ -102,6 +113,11 @@ module bk_router
     .harvest_i    (harvest_i),
     .retire_req_i (retire_req_i),
     .nbr_alive_i  (nbr_alive),
+    .rside_i      (rside_in),
+    .rside_o      (rside_out),
+    .phase_i      (phase),
+    .poll_i       (poll),
+    .quiet_o      (quiet),
     .alive_o      (alive),
     .status_o     (status),
     .conn_o       (conn),
@@ -255,6 +271,9 @@ module bk_router
     .loc_credit_i    (in_credit[PORT_LOCAL]),
     .status_i        (status),
     .region_ready_i  (region_ready),
+    .phase_o         (phase),
+    .poll_o          (poll),
+    .quiet_i         (quiet),
     .idle_i          (xbar_idle && (&in_empty)),
     .retire_req_i    (retire_req_i),
     .retire_ack_o    (retire_ack_o)
