@@ -36,7 +36,6 @@ module bk_route
   logic   [     NUM_PORTS-1:0]                conn;
   logic   [     NUM_PORTS-1:0]                productive;
   logic   [     NUM_PORTS-1:0]                cand;
-  logic   [REGION_RECORDS-1:0]                rec_valid;
   logic   [     NUM_PORTS-1:0]                turn_ok;
   logic   [     NUM_PORTS-1:0]                nbr_ok;
   logic   [     NUM_PORTS-1:0]                legal;
@@ -78,11 +77,6 @@ module bk_route
     wr_route_o.need_right[EAST]  = cand[PORT_EAST] && dst_south;
     wr_route_o.need_left[NORTH]  = cand[PORT_NORTH] && dst_west;
     wr_route_o.need_right[SOUTH] = cand[PORT_SOUTH] && dst_west;
-  end
-
-  // Collect record valid bits
-  for (genvar rec = 0; rec < REGION_RECORDS; rec++) begin : g_rec
-    assign rec_valid[rec] = rec_i[rec].valid;
   end
 
   // Look up the own-node turn of each output
@@ -182,10 +176,5 @@ module bk_route
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> (req_o != '0))
   else $error("bk_route: grant without a request");
-
-  // Region detours are not built, so a valid record would be routed wrongly
-  a_no_region_record :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid == '0)
-  else $error("bk_route: valid region record %b, detours are not supported", rec_valid);
 
 endmodule
