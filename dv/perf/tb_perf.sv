@@ -554,6 +554,10 @@ module tb_perf
 
   // Main sequence
   initial begin
+    longint unsigned boot_limit;
+    boot_limit = 2 * ((COLS - 1) + (ROWS - 1)) + 3 * TILES
+               + ((TILES + 31) / 32) * (2 * ((COLS - 1) + (ROWS - 1)) + 3)
+               + 20 * (2 * ((COLS - 1) + (ROWS - 1)) + 4);
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
@@ -582,6 +586,17 @@ module tb_perf
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // Wait for every ingress to open at the end of boot
+    while (inj_tready != '1) begin
+      @(posedge clk);
+      if (cycle > boot_limit) begin
+        $error("boot not done %0d cycles after reset", boot_limit);
+        errors++;
+        break;
+      end
+    end
+    $display("%s: boot done at cycle %0d", test_name, cycle);
 
     case (perf_kind)
       "line_rate": run_line_rate();

@@ -12,7 +12,10 @@ module tb_noc
 
   localparam int unsigned TILES = COLS * ROWS;
   localparam int unsigned TREE_DEPTH = (ROWS - 1) + (COLS - 1);
-  localparam longint unsigned BOOT_LIMIT = 4 * TREE_DEPTH + 32;
+  localparam int unsigned MAP_WORDS = (TILES + 31) / 32;
+  localparam longint unsigned BOOT_LIMIT = 2 * TREE_DEPTH + 3 * TILES
+                                         + MAP_WORDS * (2 * TREE_DEPTH + 3)
+                                         + 20 * (2 * TREE_DEPTH + 4);
   localparam int unsigned CLOCK_HALF = 5;
 
   // Name the global-window registers
@@ -23,6 +26,7 @@ module tb_noc
   localparam logic [11:0] REG_SCRATCH = 12'h010;
   localparam logic [31:0] ID_VALUE = 32'h424B_0100;
   localparam logic [3:0] PHASE_BOOT_VALUE = 4'd0;
+  localparam logic [3:0] PHASE_RESUME_VALUE = 4'd5;
   localparam logic [3:0] PHASE_RUN_VALUE = 4'd6;
 
   logic clk;
@@ -276,7 +280,7 @@ module tb_noc
                            epoch[3:0]));
       end
       if (epoch[3:0] == PHASE_RUN_VALUE) break;
-      if (epoch[3:0] != PHASE_BOOT_VALUE) begin
+      if (epoch[3:0] > PHASE_RESUME_VALUE) begin
         env.fail($sformatf("phase %0d during boot", epoch[3:0]));
       end
       last_boot_read = env.cycle;
