@@ -172,6 +172,8 @@ the following order and refuses the packet with the first code that applies.
      - ``ERR_LEN_INVALID`` (4)
    * - ``dst.x >= COLS`` or ``dst.y >= ROWS``
      - ``ERR_DST_OUTSIDE`` (1)
+   * - The destination tile is disabled
+     - ``ERR_DST_DISABLED`` (2)
 
 A refused packet is accepted from the stream in full, through the beat with
 ``tlast``, and dropped. It is answered with exactly one error response.
@@ -234,8 +236,7 @@ bits 34:32 are the code.
      - Destination outside the mesh, packet dropped
    * - 2
      - ``ERR_DST_DISABLED``
-     - Destination disabled, packet dropped (reserved until fault regions are
-       built)
+     - Destination disabled, packet dropped
    * - 3
      - ``ERR_SRC_DISABLED``
      - The injecting tile is disabled, packet dropped
@@ -343,10 +344,19 @@ before it, must not be offered again after it.
        tile whose fuse or request is then high stays disabled until the next
        reset.
 
-Boot ends when every router reports its node state settled and the resume
-command has passed through the control tree. With ``D = (ROWS-1) + (COLS-1)``
-the epoch register reads the run phase at most ``4*D + 32`` cycles after
-``rst_ni`` rises, as soon as the root has sent the resume command. The command
+During boot the block forms its fault regions from the tiles whose
+``harvest_i`` or ``retire_req_i`` was high at the end of reset. The epoch
+register shows the phases in turn: boot, formation, classification,
+extension, map and resume. Formation disables further tiles by the rules of
+``routing.rst``. A disabled tile refuses its own packets with
+``ERR_SRC_DISABLED``, every ingress refuses packets addressed to it with
+``ERR_DST_DISABLED``, and the disabled map used for that check is in force
+from the end of boot. With ``D = (ROWS-1) + (COLS-1)`` and
+``W = ceil(COLS*ROWS/32)`` the epoch register reads the run phase at most
+``2*D + 3*COLS*ROWS + W*(2*D + 3) + 20*(2*D + 4)`` cycles after ``rst_ni``
+rises (1,241 cycles at the default size), as soon as the root has sent the
+resume command. A mesh without faults boots in about
+``17*D + 44 + W*(2*D + 3)`` cycles (467 at the default size). The command
 then travels one router a cycle, so a tile's boot ends, its ingress opens and
 its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
@@ -401,7 +411,8 @@ Global window:
      - ``EPOCH``
      - RO
      - 0
-     - [3:0] ``PHASE``, [31:16] ``COUNT`` (epochs since reset)
+     - [3:0] ``PHASE``, [8:8] ``TIMEOUT`` (a phase outlasted its bound, sticky
+       until reset), [31:16] ``COUNT`` (epochs since reset)
    * - 0x010
      - ``SCRATCH``
      - RW
@@ -421,12 +432,23 @@ Epoch phases (``EPOCH[3:0]``):
    * - Value
      - Phase
    * - 0
-     - Boot, node state settling
+     - Boot (node state settling)
+   * - 1
+     - Form (formation of fault regions)
+   * - 2
+     - Class (region types and ring positions)
+   * - 3
+     - Extend (extensions to the reference nodes)
+   * - 4
+     - Map (distribution of the disabled map)
+   * - 5
+     - Resume (the resume command crosses the tree)
    * - 6
-     - Run, injection open
+     - Run (injection open)
 
-The other values of ``epoch_phase_e`` belong to fault-region formation and
-retirement, which are not built in this release.
+Values 7 and 8 belong to retirement, which is not built in this release. A
+phase other than run that lasts more than ``(4*COLS*ROWS + 8)*(2*D + 4)``
+cycles sets ``TIMEOUT``. The block stays in that phase until it completes.
 
 Router ports
 ------------
@@ -488,8 +510,8 @@ the pop, and the sender may spend it in that same cycle.
 Not built in this release
 -------------------------
 
-Fault-region formation, detours around disabled tiles, the disabled-tile map
-and ``ERR_DST_DISABLED``, bead migration, run-time retirement and the router
-register windows. A harvested tile is disabled and fenced, but the mesh does
-not yet route around it, so packets whose minimal paths all cross it cannot
-be delivered.
+Detours around fault regions and the turn masks of ``routing.rst``, bead
+migration, run-time retirement and the router register windows. Fault regions
+are formed, and disabled tiles are fenced and refused, but routing uses the
+LBDR bits alone, so a packet whose minimal paths all meet a region can reach a
+node with no legal output.

@@ -180,14 +180,25 @@ bk_turn_ctl
 
 bk_region
   Samples ``harvest_i | retire_req_i`` in the first cycle after reset to form
-  the node's fault status, drives ``alive_o`` (a register) into the sideband,
-  and computes ``conn_o[dir]``: the neighbor exists inside the mesh and its
-  ``alive`` bit is high. Without fault regions the column segment of a node
-  ends where ``conn_o`` of the north or south side is low. ``bead_init_o``
-  pulses once when the connectivity is settled, with cw here at the bottom of
-  the segment (below otherwise) and ccw here at the top (above otherwise).
-  ``ready_o`` is high from then on. ``rec_o`` holds no valid record until
-  fault regions are built.
+  the node's boot fault status, drives ``alive_o`` (a register) into the
+  sideband and computes ``conn_o[dir]``: the neighbor exists inside the mesh
+  and its ``alive`` bit is high. ``ready_o`` rises once the node's own status
+  and its neighbors' are in place, so formation can start. In the phases of
+  the next section it forms the fault regions together with its neighbors
+  through ``region_side_t``, which carries the relayed status of the far
+  neighbor (for the distance-two rule), the bounding box of the faulty
+  component, the sacrifice flood, ring data, and the probe and reply of the
+  extensions. A node whose component's box cuts the mesh (north and south
+  edges without west or east, or west and east without north or south) waits
+  ``CUT_WAIT = 2*D + 3*COLS*ROWS`` cycles from its own start of
+  ``PHASE_FORM``, holding ``quiet_o`` low, because no node can see when the
+  boxes have stopped growing. It then floods the smaller side (fewer columns
+  or rows, the east or north side on a tie), which becomes sacrificed.
+  ``rec_o`` holds the node's region records in any slot order. A node holds at
+  most three (one ring side, and a corner from each horizontal neighbor).
+  ``bead_init_o`` pulses on entering ``PHASE_MAP``, with cw here at the
+  bottom of the node's column segment (below otherwise) and ccw here at the
+  top (above otherwise), on the final connectivity.
 
 bk_epoch
   Relays the control tree (``tree_down_i`` to ``tree_down_o`` through one
@@ -211,3 +222,53 @@ The root drives router (0,0). Router (0,y) forwards to (0,y+1) and (1,y), and
 router (x,y) with x > 0 forwards to (x+1,y). The depth is
 ``D = (ROWS-1) + (COLS-1)`` router hops after the root's own register.
 Missing children at the mesh edge are tied to ``TREE_UP_NEUTRAL``.
+
+Region phases
+-------------
+
+Fault regions are formed by every router together, in phases that the root
+sequences over the control tree. The root sends ``TREE_PHASE`` with the phase
+in ``arg``, and every ``bk_epoch`` holds the last phase it has seen on
+``phase_o``. The root then sends ``TREE_POLL`` commands. As a poll passes a
+router, ``bk_epoch`` pulses ``poll_o`` for one cycle and latches ``quiet_i``
+as the router's ``stable`` contribution to the up reduction until the next
+poll. ``bk_region`` drives ``quiet_o`` high when none of its region state has
+changed since the previous poll, and a poll clears that record. The root
+reads ``tree_up.stable`` once the reduction of a poll has come back (at least
+``2*D + 4`` cycles after sending it) and ends a phase after two consecutive
+polls that report every router quiet. Because the polls are spaced by more
+than the tree depth plus the one-cycle neighbor exchange, their sampling
+windows overlap at a common instant, so the fixed point is reached when both
+report quiet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Work in ``bk_region``
+   * - ``PHASE_FORM``
+     - Both formation rules of the reference paper's fault-model section,
+       the bounding box of each faulty component, and the partition rule,
+       iterated to a fixed point through the one-cycle neighbor exchange.
+   * - ``PHASE_CLASS``
+     - Ring nodes learn their region's box and type, and their ring position.
+   * - ``PHASE_EXTEND``
+     - Extensions from the corners of FB-2, FB-5 and FB-8 to M and m, and
+       the row of M or m sent back along them.
+   * - ``PHASE_MAP``
+     - The root gathers the disabled map over the tree and broadcasts it to
+       every ingress. ``bk_region`` loads the initial bead positions.
+   * - ``PHASE_RESUME``
+     - The resume command opens every ingress.
+
+Before the first phase a router reports its ``region_ready`` as ``stable``.
+From then on it reports the quiet bit latched at the last poll. The map is
+moved in rounds of ``2*D + 3`` cycles, one per 32-bit word of the
+``COLS*ROWS``-bit disabled map (tile ``t`` in word ``t/32``, bit ``t%32``). In
+each round the root sends ``TREE_MAP`` with ``arg`` ``MAP_GATHER`` and the word
+index, every router whose tile falls in that word ORs its disabled bit into
+``rdata`` of the up reduction, and after ``2*D + 1`` cycles the root sends the
+collected word down with ``TREE_MAP`` and ``arg`` ``MAP_LOAD``, which every
+``bk_epoch`` stores for its ingress. A router never shows ``PHASE_RESUME``. It
+enters ``PHASE_RUN`` as the resume command passes it, while the root shows the
+run phase from the cycle it sends that command.

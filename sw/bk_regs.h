@@ -38,11 +38,18 @@
 /* EPOCH fields */
 #define BK_EPOCH_PHASE_SHIFT   0u
 #define BK_EPOCH_PHASE_MASK    0xFu
+#define BK_EPOCH_TIMEOUT_SHIFT 8u
+#define BK_EPOCH_TIMEOUT_MASK  0x1u
 #define BK_EPOCH_COUNT_SHIFT   16u
 #define BK_EPOCH_COUNT_MASK    0xFFFFu
 
 /* Epoch phases */
 #define BK_PHASE_BOOT          0u
+#define BK_PHASE_FORM          1u
+#define BK_PHASE_CLASS         2u
+#define BK_PHASE_EXTEND        3u
+#define BK_PHASE_MAP           4u
+#define BK_PHASE_RESUME        5u
 #define BK_PHASE_RUN           6u
 
 /* Error response codes */

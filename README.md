@@ -1,0 +1,102 @@
+# Bukavu-NoC
+
+Bukavu-NoC is a 2D-mesh network on chip for large tiled accelerators. It is
+built from five-port wormhole routers without virtual channels, links from 64
+to 512 bits wide, and meshes from 2x2 to 16x16 tiles. Routing is minimal and
+adaptive under the abacus turn model of "A Reconfigurable Fault-tolerance
+Routing Algorithm with Traffic Balance Strategy in NoC", with LBDR routing
+bits on every port. Everything is SystemVerilog.
+
+```
+                 APB4
+                  |
+          +---------------+   control tree: up column 0, then along each row
+          | bk_epoch_root |------------------------------------------+
+          +---------------+                                          |
+                                                                     v
+   tile (x,y)                 bk_router (x,y)
+   AXI4-Stream in ---> +-----------------------------------------------------+
+   error response <--- | bk_epoch: tree node, bk_ingress (head check, refusal)|
+   harvest, retire --> | bk_region: node status, connectivity, bead init     |
+                       | bk_turn_ctl: cw/ccw beads, turn permissions, LBDR   |
+        N,E,S,W links  |                                                     |
+        flit+credit -->| bk_route + bk_in_port  x5 --> bk_alloc (5x5 RR)     |
+        side band   -->|                               |                     |
+                       |                         bk_xbar_out: crossbar,      |
+                       |                         credits, link registers ----|--> N,E,S,W
+   AXI4-Stream out <---|                         ejection buffer             |
+                       +-----------------------------------------------------+
+```
+
+A hop takes three cycles (route and allocation, switch traversal, link
+traversal), and body flits follow at one per cycle. Credits return one cycle
+after a pop and may be spent in the cycle they arrive, so a FIFO depth of four
+carries back-to-back worms at full link rate.
+
+## Features in this release
+
+- Full mesh `bk_noc` with its final ports: per-tile AXI4-Stream injection and
+  ejection, error responses, harvest fuse, retire request and acknowledge, and
+  one APB4 port.
+- Router pipeline with static route at FIFO write, credit-based output
+  selection with LFSR tie-break, separable round-robin allocation with worm
+  locks, back-to-back worms without a lost cycle, and a two-entry ejection
+  buffer.
+- Abacus beads at their initial positions in every column segment, with the
+  turn permissions and the LBDR bits they imply.
+- Ingress with registered head check: refusal of destinations outside the
+  mesh, of invalid lengths and of a disabled source, each with one error
+  response; the header length is authoritative and a `tlast` mismatch is
+  answered and counted.
+- Boot sampling of `harvest_i | retire_req_i` and distributed fault-region
+  formation over the control tree: both formation rules of the reference
+  paper to a fixed point, the partition rule, classification into the nine
+  region types, ring positions, extensions to the reference nodes M and m,
+  per-node region records, and bead initialization per column segment.
+- Disabled-tile map at every ingress, with refusal of packets to disabled
+  tiles (`ERR_DST_DISABLED`) and from them (`ERR_SRC_DISABLED`).
+- A control tree with phase commands, quiet polls and a resume wave, and the
+  APB4 global register window.
+- Concurrent assertions in every unit: FIFO overflow, credit bounds, worm
+  contiguity, lock exclusivity, empty legal set, stream and APB handshakes.
+
+The specification is `doc/interface.rst`. The unit contracts are in
+`doc/microarchitecture.rst`, the review findings and the tests that cover them
+in `doc/design_review.rst`, and the register offsets in `sw/bk_regs.h`.
+
+## Running the checks
+
+```
+make ci
+```
+
+runs `make lint` (Verilator `-Wall` and slang on the 3x3 64-bit build and the
+default 12x8 256-bit build, and on one router), `make test` (reference model
+tests, register header check, every test of `dv/tests.txt`, mutants) and
+`make elab` (synthesis lint of both builds: no latch, loop, undriven or
+multiply driven net). `.ci/run` installs what these need and calls `make ci`.
+`make synth` synthesizes the default mesh and `make synth-router` one router.
+The tool bindings are in `tools/` (see `tools/README.rst`).
+
+## Measured results
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Zero-load head latency | 3 cycles per hop | exactly `c + 5 + 3h` from acceptance to ejection, 0 to 18 hops | `make test` (`perf_zero_load_latency`) |
+| Body flits at zero load | 1 per cycle | 1.000 (16-flit packet) | `make test` (`perf_long_packet`) |
+| Back-to-back 4-flit worms on one link, depth 4 | 1.0 flit per cycle | 1.000 | `make test` (`perf_line_rate_depth4`) |
+| Back-to-back 4-flit worms on one link, depth 2 | 0.5 flit per cycle | 0.500 | `make test` (`perf_line_rate_depth2`) |
+| Saturation throughput, uniform random, 4-flit packets, 12x8, 256 bits, no faults | 0.30 flits per node per cycle | 0.160 (missed) | `make test` (`perf_saturation`) |
+
+Synthesis figures are in the next section once measured on this release.
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Saturation throughput 0.160 against 0.30 | Measured with every source always offering. The initial beads permit ES only in row 0 and EN only in the top row, so eastbound traffic routes vertically first, and bead migration is not built. XY routing on the same router measured about 0.21 in a trial, and 0.25 at FIFO depth 16. The design review expected about 0.15 at depth 4 for this architecture. |
+| Detours around fault regions and turn masks | Not built. Regions are formed and disabled tiles are fenced and refused, but routing uses the LBDR bits alone, so a packet whose minimal paths all meet a region can reach a node with no legal output (an assertion fires). Harvest throughput is therefore not measured. |
+| Bead migration and its build option | Not built. Beads stay at their initial positions. |
+| Run-time retirement and its build option | Not built. `retire_req_i` is sampled at boot only. |
+| Router register windows | Not built. Accesses end with `pslverr_o`. |
+| Coverage, formal proofs, place and route | Not run in this release. |
