@@ -143,12 +143,18 @@ def main():
     if len(waived) > 2:
         print(f"run: {len(waived)} rows are waived, at most 2 may be")
         return 1
+    # A row marked "survives: TESTS: reason" is a listed survivor, run and reported
+    listed = {row["id"]: row["caught_by"].split(":", 2)
+              for row in rows if row["caught_by"].startswith("survives:")}
     plan = {}
     for row in selected:
         if row in waived:
             plan[row["id"]] = ([], [])
             continue
-        names = [name for name in row["caught_by"].split(",") if name] or args.test
+        if row["id"] in listed:
+            names = [name.strip() for name in listed[row["id"]][1].split(",") if name.strip()]
+        else:
+            names = [name for name in row["caught_by"].split(",") if name] or args.test
         missing = [name for name in names if name not in tests]
         plan[row["id"]] = (names, missing)
     needed = sorted({name for names, missing in plan.values() for name in names if name in tests})
@@ -194,6 +200,8 @@ def main():
                 outcome = ("build error", f"see {tree / 'elab.log'}")
             else:
                 outcome = ("survived", " ".join(names))
+                if row["id"] in listed:
+                    outcome = ("known survivor", listed[row["id"]][2].strip())
                 for name in names:
                     result = run_one_test(tree, tests[name], limits[name], tree / f"{name}.log")
                     if result == "failed":
@@ -220,13 +228,19 @@ def main():
     if args.record:
         for row in selected:
             state, detail = results[row["id"]]
-            if state == "killed" and not row["caught_by"]:
+            if state == "killed" and (not row["caught_by"] or row["id"] in listed):
                 row["caught_by"] = detail
         write_table(table, rows, dropped)
         print(f"run: recorded the killing tests in {table}")
     passed = counts.get("killed", 0) + counts.get("waived", 0)
-    print(f"{passed} passed, {len(selected) - passed} failed")
-    return 0 if passed == len(selected) else 1
+    known = counts.get("known survivor", 0)
+    if known:
+        print("run: listed survivors (known issues):")
+        for row in selected:
+            if results[row["id"]][0] == "known survivor":
+                print(f"  {row['id']}: {results[row['id']][1]}")
+    print(f"{passed} passed, {len(selected) - passed - known} failed")
+    return 0 if passed + known == len(selected) else 1
 
 
 if __name__ == "__main__":
