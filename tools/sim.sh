@@ -39,4 +39,6 @@ if [ -n "$random_module" ]; then
   extra+=("--two-state=random:$seed" --two-state-module "$random_module")
 fi
 
-exec poppy sim --cache "$build/cache" --top "$top" --seed "$seed" "${extra[@]}" "${args[@]}"
+# Stop after a few errors, because a stuck head repeats its assertion every cycle
+exec poppy sim --cache "$build/cache" --top "$top" --seed "$seed" --stop-after-errors 20 \
+  "${extra[@]}" "${args[@]}"
