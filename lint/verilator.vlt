@@ -18,7 +18,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_router.sv" -match "*'turn_cand'*"
 // Linting bk_router alone leaves the package constants of the mesh top and
 // the root unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"
-
-// The region records reach bk_route for the detour table, which is not built
-// in this release, so the route reads none of them yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_route.sv" -match "*'rec_i'*"

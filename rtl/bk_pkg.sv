@@ -73,16 +73,20 @@ package bk_pkg;
 
   // Region exchange toward one neighbor. low and high carry the sender's
   // component box while it is disabled, else its side region toward east and
-  // west and the probed region toward north and south.
+  // west and the probed region toward north and south. mask_run and mask_stop
+  // carry the turn-mask runs that continue into the receiver, each up to and
+  // including its stop row.
   typedef struct packed {
-    logic               relay;
-    logic               sacrifice;
-    logic               ring;
-    logic               probe;
-    logic               reply;
-    logic [COORD_W-1:0] ref_row;
-    coord_t             low;
-    coord_t             high;
+    logic                              relay;
+    logic                              sacrifice;
+    logic                              ring;
+    logic                              probe;
+    logic                              reply;
+    logic [COORD_W-1:0]                ref_row;
+    coord_t                            low;
+    coord_t                            high;
+    logic [NUM_TURNS-1:0]              mask_run;
+    logic [NUM_TURNS-1:0][COORD_W-1:0] mask_stop;
   } region_side_t;
 
   // Sideband toward one neighbor, registered at the sender
@@ -109,7 +113,7 @@ package bk_pkg;
   } node_status_t;
 
   // Fault regions
-  localparam int unsigned REGION_RECORDS = 4;
+  localparam int unsigned REGION_RECORDS = 2;
 
   typedef enum logic [3:0] {
     FB_NONE = 4'd0,

@@ -21,6 +21,7 @@ module bk_region
     output node_status_t                      status_o,
     output logic         [      NUM_DIRS-1:0] conn_o,
     output region_rec_t  [REGION_RECORDS-1:0] rec_o,
+    output logic         [     NUM_TURNS-1:0] mask_o,
     output logic                              bead_init_o,
     output bead_pos_e                         cw_init_o,
     output bead_pos_e                         ccw_init_o,
@@ -302,7 +303,7 @@ module bk_region
     end
   end
 
-  // Rings, extensions and records
+  // Rings, extensions, records and turn masks
   bk_region_ring #(
       .COLS(COLS),
       .ROWS(ROWS)
@@ -318,6 +319,7 @@ module bk_region
       .rside_i       (rside_i),
       .rside_o       (ring_side),
       .rec_o         (rec_o),
+      .mask_o        (mask_o),
       .change_o      (ring_change)
   );
 

@@ -17,6 +17,7 @@ module bk_region_ring
     input  region_side_t [      NUM_DIRS-1:0] rside_i,
     output region_side_t [      NUM_DIRS-1:0] rside_o,
     output region_rec_t  [REGION_RECORDS-1:0] rec_o,
+    output logic         [     NUM_TURNS-1:0] mask_o,
     output logic                              change_o
 );
 
@@ -29,9 +30,21 @@ module bk_region_ring
   localparam int unsigned ROLE_NORTH = 4;
   localparam int unsigned NUM_ROLES = 5;
   localparam int unsigned COUNT_W = $clog2(NUM_ROLES + 1);
+  localparam int unsigned RECORD_SLOTS = 2;
 
   localparam logic [COORD_W-1:0] TOP_ROW = COORD_W'(ROWS - 1);
   localparam logic [COORD_W-1:0] EAST_COL = COORD_W'(COLS - 1);
+
+  // Mask runs that one node starts or passes on, each to a stop row
+  typedef logic [NUM_TURNS-1:0][COORD_W-1:0] stop_rows_t;
+
+  typedef struct packed {
+    logic [NUM_TURNS-1:0] here;
+    logic [NUM_TURNS-1:0] up;
+    stop_rows_t           up_stop;
+    logic [NUM_TURNS-1:0] down;
+    stop_rows_t           down_stop;
+  } mask_start_t;
 
   region_rec_t [NUM_ROLES-1:0] role_d;
   region_rec_t [NUM_ROLES-1:0] role_q;
@@ -81,6 +94,18 @@ module bk_region_ring
   logic                        north_end;
   logic                        north_take;
   logic        [  COUNT_W-1:0] role_count;
+  logic        [NUM_TURNS-1:0] mask_d;
+  logic        [NUM_TURNS-1:0] mask_q;
+  logic        [NUM_TURNS-1:0] up_run_d;
+  logic        [NUM_TURNS-1:0] up_run_q;
+  stop_rows_t                  up_stop_d;
+  stop_rows_t                  up_stop_q;
+  logic        [NUM_TURNS-1:0] down_run_d;
+  logic        [NUM_TURNS-1:0] down_run_q;
+  stop_rows_t                  down_stop_d;
+  stop_rows_t                  down_stop_q;
+  mask_start_t                 run_in;
+  mask_start_t                 runs;
 
   // Region type from the mesh edges a box touches
   function automatic region_type_e classify(input coord_t low, input coord_t high);
@@ -119,6 +144,138 @@ module bk_region_ring
       rec.pos   = pos;
     end
     return rec;
+  endfunction
+
+  function automatic mask_start_t run_up(input mask_start_t start, input turn_e turn,
+                                         input logic [COORD_W-1:0] stop);
+    mask_start_t next;
+    next = start;
+    next.up[turn] = 1'b1;
+    next.up_stop[turn] = stop;
+    return next;
+  endfunction
+
+  function automatic mask_start_t run_down(input mask_start_t start, input turn_e turn,
+                                           input logic [COORD_W-1:0] stop);
+    mask_start_t next;
+    next = start;
+    next.down[turn] = 1'b1;
+    next.down_stop[turn] = stop;
+    return next;
+  endfunction
+
+  // Join two sets of runs, keeping the farther stop where both run a turn the same way
+  function automatic mask_start_t merge_runs(input mask_start_t a, input mask_start_t b);
+    mask_start_t next;
+    next.here = a.here | b.here;
+    next.up   = a.up | b.up;
+    next.down = a.down | b.down;
+    for (int turn = 0; turn < NUM_TURNS; turn++) begin
+      next.up_stop[turn] = (b.up[turn] && (!a.up[turn] || b.up_stop[turn] > a.up_stop[turn]))
+                         ? b.up_stop[turn] : a.up_stop[turn];
+      next.down_stop[turn] = (b.down[turn] && (!a.down[turn] || b.down_stop[turn] < a.down_stop[turn]))
+                           ? b.down_stop[turn] : a.down_stop[turn];
+    end
+    return next;
+  endfunction
+
+  // Mask runs that one record starts at this row
+  function automatic mask_start_t record_runs(input region_rec_t rec,
+                                              input logic [COORD_W-1:0] row);
+    mask_start_t               start;
+    logic        [COORD_W-1:0] self_or_ref;
+    start = '0;
+    self_or_ref = rec.ref_row;
+    if (!rec.ext_south && !rec.ext_north) self_or_ref = row;
+    if (rec.valid) begin
+      unique case (rec.rtype)
+        FB_1: begin
+          if (rec.pos == RING_SE) begin
+            start = run_up(start, TURN_ES, TOP_ROW);
+            start = run_up(start, TURN_NW, TOP_ROW);
+          end
+        end
+        FB_2, FB_5: begin
+          // Mask ES above M and SW from y_hi-1 down to M in the west column
+          if (rec.ext_south && {1'b0, row} == {1'b0, rec.ref_row} + 1'b1) begin
+            start.here[TURN_ES] = 1'b1;
+            start = run_up(start, TURN_ES, TOP_ROW);
+          end
+          if (rec.pos inside {RING_WEST, RING_SW} && {1'b0, row} + 1'b1 == {1'b0, rec.high.y}) begin
+            start.here[TURN_SW] = 1'b1;
+            start = run_down(start, TURN_SW, self_or_ref);
+          end
+
+          // Mask ES and NW above the south-east corner, NW only up to m
+          if (rec.pos == RING_SE) begin
+            start = run_up(start, TURN_ES, TOP_ROW);
+            start = run_up(start, TURN_NW, rec.ext_north ? rec.ref_row : TOP_ROW);
+          end
+
+          // Mask EN of an FB-5 below the south-east corner and from n up to below m
+          if (rec.rtype == FB_5) begin
+            if (rec.pos == RING_SE) start = run_down(start, TURN_EN, '0);
+            if (rec.pos == RING_NE && rec.ext_north) begin
+              start.here[TURN_EN] = 1'b1;
+              start = run_up(start, TURN_EN, rec.ref_row - 1'b1);
+            end
+            if (rec.pos == RING_NORTH) start = run_up(start, TURN_ES, TOP_ROW);
+            if (rec.pos == RING_SOUTH) start = run_down(start, TURN_EN, '0);
+          end
+        end
+        FB_6: begin
+          if (rec.pos == RING_NORTH) start = run_up(start, TURN_ES, TOP_ROW);
+          if (rec.pos == RING_SOUTH) start = run_down(start, TURN_EN, '0);
+        end
+        FB_7, FB_8: begin
+          // Mask EN and SW below the north-east corner, the FB-1 and FB-2 masks upside down
+          if (rec.pos == RING_NE) begin
+            start = run_down(start, TURN_EN, '0);
+            start = run_down(start, TURN_SW, '0);
+          end
+
+          // Mask EN below m and NW from y_lo+1 up to m in the FB-8 west column
+          if (rec.rtype == FB_8) begin
+            if (rec.ext_north && {1'b0, row} + 1'b1 == {1'b0, rec.ref_row}) begin
+              start.here[TURN_EN] = 1'b1;
+              start = run_down(start, TURN_EN, '0);
+            end
+            if (rec.pos inside {RING_WEST, RING_NW} && {1'b0, row} == {1'b0, rec.low.y} + 1'b1) begin
+              start.here[TURN_NW] = 1'b1;
+              start = run_up(start, TURN_NW, self_or_ref);
+            end
+          end
+        end
+        FB_4: begin
+          // Mask ES and NW above s and SW and EN below n in the east column, starting
+          // on the east side itself where the region meets the mesh edge
+          if (rec.pos == RING_SE || (rec.pos == RING_EAST && row == '0)) begin
+            start.here[TURN_ES] = rec.pos == RING_EAST;
+            start.here[TURN_NW] = rec.pos == RING_EAST;
+            start = run_up(start, TURN_ES, TOP_ROW);
+            start = run_up(start, TURN_NW, TOP_ROW);
+          end
+          if (rec.pos == RING_NE || (rec.pos == RING_EAST && row == TOP_ROW)) begin
+            start.here[TURN_SW] = start.here[TURN_SW] || rec.pos == RING_EAST;
+            start.here[TURN_EN] = start.here[TURN_EN] || rec.pos == RING_EAST;
+            start = run_down(start, TURN_SW, '0);
+            start = run_down(start, TURN_EN, '0);
+          end
+
+          // Mask the turns back toward the west edge above and below the region
+          if (rec.pos == RING_NORTH) begin
+            start = run_up(start, TURN_ES, TOP_ROW);
+            start = run_up(start, TURN_NW, TOP_ROW);
+          end
+          if (rec.pos == RING_SOUTH) begin
+            start = run_down(start, TURN_EN, '0);
+            start = run_down(start, TURN_SW, '0);
+          end
+        end
+        default: ;
+      endcase
+    end
+    return start;
   endfunction
 
   // Neighbor rows and columns, one bit wider so the edges do not wrap
@@ -307,13 +464,77 @@ module bk_region_ring
     north_high_q <= north_high_d;
   end
 
+  // Collect the mask runs that reach this node and those its records start
+  always_comb begin
+    mask_start_t local_runs;
+    run_in = '0;
+    if (enabled_i && coord_i.y != '0 && !nbr_disabled_i[SOUTH]) begin
+      run_in.up      = rside_i[SOUTH].mask_run;
+      run_in.up_stop = rside_i[SOUTH].mask_stop;
+    end
+    if (enabled_i && coord_i.y != TOP_ROW && !nbr_disabled_i[NORTH]) begin
+      run_in.down      = rside_i[NORTH].mask_run;
+      run_in.down_stop = rside_i[NORTH].mask_stop;
+    end
+    run_in.here = run_in.up | run_in.down;
+    local_runs  = '0;
+    for (int slot = 0; slot < REGION_RECORDS; slot++) begin
+      local_runs = merge_runs(local_runs, record_runs(rec_o[slot], coord_i.y));
+    end
+    runs = merge_runs(run_in, local_runs);
+  end
+
+  // Mask this node and pass each run on until its stop row, in PHASE_EXTEND only
+  always_comb begin
+    mask_d      = mask_q;
+    up_run_d    = up_run_q;
+    up_stop_d   = up_stop_q;
+    down_run_d  = down_run_q;
+    down_stop_d = down_stop_q;
+    if (clear_i || !enabled_i) begin
+      mask_d      = '0;
+      up_run_d    = '0;
+      up_stop_d   = '0;
+      down_run_d  = '0;
+      down_stop_d = '0;
+    end else if (extend_i) begin
+      mask_d = runs.here;
+      for (int turn = 0; turn < NUM_TURNS; turn++) begin
+        up_run_d[turn]    = runs.up[turn] && coord_i.y < runs.up_stop[turn];
+        up_stop_d[turn]   = up_run_d[turn] ? runs.up_stop[turn] : '0;
+        down_run_d[turn]  = runs.down[turn] && coord_i.y > runs.down_stop[turn];
+        down_stop_d[turn] = down_run_d[turn] ? runs.down_stop[turn] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q      <= '0;
+      up_run_q    <= '0;
+      up_stop_q   <= '0;
+      down_run_q  <= '0;
+      down_stop_q <= '0;
+    end else begin
+      mask_q      <= mask_d;
+      up_run_q    <= up_run_d;
+      up_stop_q   <= up_stop_d;
+      down_run_q  <= down_run_d;
+      down_stop_q <= down_stop_d;
+    end
+  end
+
+  assign mask_o = mask_q;
+
   assign change_o = (role_d != role_q) || (south_probe_d != south_probe_q)
                  || (north_probe_d != north_probe_q) || (south_reply_d != south_reply_q)
                  || (north_reply_d != north_reply_q)
                  || (south_probe_d && (south_low_d != south_low_q || south_high_d != south_high_q))
                  || (north_probe_d && (north_low_d != north_low_q || north_high_d != north_high_q))
                  || (south_reply_d && south_ref_d != south_ref_q)
-                 || (north_reply_d && north_ref_d != north_ref_q);
+                 || (north_reply_d && north_ref_d != north_ref_q)
+                 || (mask_d != mask_q) || (up_run_d != up_run_q) || (up_stop_d != up_stop_q)
+                 || (down_run_d != down_run_q) || (down_stop_d != down_stop_q);
 
   // Drive the side region across and the probes and answers along the column
   always_comb begin
@@ -323,24 +544,29 @@ module bk_region_ring
       rside_o[dir].low  = role_q[ROLE_SIDE].low;
       rside_o[dir].high = role_q[ROLE_SIDE].high;
     end
-    rside_o[SOUTH].probe   = south_probe_q;
-    rside_o[SOUTH].low     = south_low_q;
-    rside_o[SOUTH].high    = south_high_q;
-    rside_o[SOUTH].reply   = north_reply_q;
-    rside_o[SOUTH].ref_row = north_ref_q;
-    rside_o[NORTH].probe   = north_probe_q;
-    rside_o[NORTH].low     = north_low_q;
-    rside_o[NORTH].high    = north_high_q;
-    rside_o[NORTH].reply   = south_reply_q;
-    rside_o[NORTH].ref_row = south_ref_q;
+    rside_o[SOUTH].probe     = south_probe_q;
+    rside_o[SOUTH].low       = south_low_q;
+    rside_o[SOUTH].high      = south_high_q;
+    rside_o[SOUTH].reply     = north_reply_q;
+    rside_o[SOUTH].ref_row   = north_ref_q;
+    rside_o[SOUTH].mask_run  = down_run_q;
+    rside_o[SOUTH].mask_stop = down_stop_q;
+    rside_o[NORTH].probe     = north_probe_q;
+    rside_o[NORTH].low       = north_low_q;
+    rside_o[NORTH].high      = north_high_q;
+    rside_o[NORTH].reply     = south_reply_q;
+    rside_o[NORTH].ref_row   = south_ref_q;
+    rside_o[NORTH].mask_run  = up_run_q;
+    rside_o[NORTH].mask_stop = up_stop_q;
   end
 
-  // Pack the roles. An extension node is on no ring, so it shares a slot with a ring role.
+  // Pack the roles into two slots. A side node is a corner of no region, the two
+  // corners of one node are opposite, and an extension node is on no ring.
   always_comb begin
-    rec_o    = '0;
-    rec_o[0] = role_q[ROLE_SIDE].valid ? role_q[ROLE_SIDE] : role_q[ROLE_SOUTH];
-    rec_o[1] = role_q[ROLE_WEST].valid ? role_q[ROLE_WEST] : role_q[ROLE_NORTH];
-    rec_o[2] = role_q[ROLE_EAST];
+    rec_o = '0;
+    rec_o[0] = role_q[ROLE_SIDE].valid ? role_q[ROLE_SIDE]
+             : role_q[ROLE_WEST].valid ? role_q[ROLE_WEST] : role_q[ROLE_SOUTH];
+    rec_o[1] = role_q[ROLE_EAST].valid ? role_q[ROLE_EAST] : role_q[ROLE_NORTH];
   end
 
   always_comb begin
@@ -352,25 +578,32 @@ module bk_region_ring
 
   // Records fit and none is lost in packing
   a_records_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(role_count) <= REGION_RECORDS)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(role_count) <= RECORD_SLOTS)
   else
     $error(
         "bk_region_ring: node (%0d,%0d) needs %0d records, %0d held",
         coord_i.x,
         coord_i.y,
         role_count,
-        REGION_RECORDS
+        RECORD_SLOTS
     );
 
   a_slots_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(role_q[ROLE_SIDE].valid && role_q[ROLE_SOUTH].valid)
-    && !(role_q[ROLE_WEST].valid && role_q[ROLE_NORTH].valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {role_q[ROLE_SIDE].valid, role_q[ROLE_WEST].valid, role_q[ROLE_SOUTH].valid}
+  ) && $onehot0(
+      {role_q[ROLE_EAST].valid, role_q[ROLE_NORTH].valid}
+  ))
   else
     $error(
-        "bk_region_ring: node (%0d,%0d) holds an extension record beside a ring record",
+        "bk_region_ring: node (%0d,%0d) roles side %b west %b east %b south %b north %b share a slot",
         coord_i.x,
-        coord_i.y
+        coord_i.y,
+        role_q[ROLE_SIDE].valid,
+        role_q[ROLE_WEST].valid,
+        role_q[ROLE_EAST].valid,
+        role_q[ROLE_SOUTH].valid,
+        role_q[ROLE_NORTH].valid
     );
 
   // One disabled neighbor at most once formation has settled
@@ -424,10 +657,61 @@ module bk_region_ring
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enabled_i |=> (role_q == '0))
   else $error("bk_region_ring: disabled node (%0d,%0d) holds records", coord_i.x, coord_i.y);
 
-  a_ext_once :
+  for (genvar slot = 0; slot < REGION_RECORDS; slot++) begin : g_slot_check
+    a_ext_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rec_o[slot].ext_south && rec_o[slot].ext_north))
+    else $error("bk_region_ring: node (%0d,%0d) record on both extensions", coord_i.x, coord_i.y);
+  end
+
+  // Masks run up for ES, EN and NW and down for EN and SW, each only into its own rows
+  a_mask_run_turns :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(rec_o[0].ext_south && rec_o[0].ext_north) && !(rec_o[1].ext_south && rec_o[1].ext_north)
-    && !(rec_o[2].ext_south && rec_o[2].ext_north))
-  else $error("bk_region_ring: node (%0d,%0d) record on both extensions", coord_i.x, coord_i.y);
+    !up_run_q[TURN_SW] && !down_run_q[TURN_ES] && !down_run_q[TURN_NW])
+  else
+    $error(
+        "bk_region_ring: node (%0d,%0d) runs a mask the wrong way, up %b down %b",
+        coord_i.x,
+        coord_i.y,
+        up_run_q,
+        down_run_q
+    );
+
+  for (genvar turn = 0; turn < NUM_TURNS; turn++) begin : g_run_check
+    a_mask_run_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!up_run_q[turn] || coord_i.y < up_stop_q[turn])
+      && (!down_run_q[turn] || coord_i.y > down_stop_q[turn]))
+    else
+      $error(
+          "bk_region_ring: node (%0d,%0d) passes on a run of turn %0d that ends here",
+          coord_i.x,
+          coord_i.y,
+          turn
+      );
+
+  end
+
+  // Masks are kept from PHASE_EXTEND until the next formation
+  a_mask_in_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && !extend_i && enabled_i |=> $stable(
+      mask_q
+  ) && $stable(
+      up_run_q
+  ) && $stable(
+      down_run_q
+  ))
+  else
+    $error(
+        "bk_region_ring: node (%0d,%0d) changed its masks outside PHASE_EXTEND",
+        coord_i.x,
+        coord_i.y
+    );
+
+  a_mask_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enabled_i |=> mask_q == '0 && up_run_q == '0 && down_run_q == '0)
+  else $error("bk_region_ring: disabled node (%0d,%0d) holds masks", coord_i.x, coord_i.y);
 
 endmodule

@@ -55,6 +55,7 @@ module bk_router
   logic        [NUM_DIRS-1:0]        nbr_left;
   logic        [NUM_DIRS-1:0]        nbr_right;
   logic        [NUM_TURNS-1:0]       perm;
+  logic        [NUM_TURNS-1:0]       mask;
   logic        [NUM_DIRS-1:0]        exp_left;
   logic        [NUM_DIRS-1:0]        exp_right;
   region_side_t [NUM_DIRS-1:0]       rside_in;
@@ -121,6 +122,7 @@ module bk_router
     .alive_o      (alive),
     .status_o     (status),
     .conn_o       (conn),
+    .mask_o       (mask),
     .rec_o        (records),
     .bead_init_o  (bead_init),
     .cw_init_o    (cw_init),
@@ -134,6 +136,8 @@ module bk_router
     .init_i      (bead_init),
     .cw_init_i   (cw_init),
     .ccw_init_i  (ccw_init),
+    .mask_i      (mask),
+    .conn_i      (conn),
     .perm_o      (perm),
     .exp_left_o  (exp_left),
     .exp_right_o (exp_right)
@@ -171,6 +175,7 @@ module bk_router
       .rst_ni       (rst_ni),
       .coord_i      (coord_i),
       .conn_i       (conn),
+      .mask_i       (mask),
       .rec_i        (records),
       .wr_dst_i     (wr_dst),
       .wr_route_o   (wr_route[port]),

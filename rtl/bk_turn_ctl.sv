@@ -8,6 +8,8 @@ module bk_turn_ctl
   input  logic                 init_i,
   input  bead_pos_e            cw_init_i,
   input  bead_pos_e            ccw_init_i,
+  input  logic [NUM_TURNS-1:0] mask_i,
+  input  logic [NUM_DIRS-1:0]  conn_i,
   output logic [NUM_TURNS-1:0] perm_o,
   output logic [NUM_DIRS-1:0]  exp_left_o,
   output logic [NUM_DIRS-1:0]  exp_right_o
@@ -24,6 +26,8 @@ module bk_turn_ctl
   bead_pos_e                 ccw_q;
   logic      [NUM_TURNS-1:0] perm_d;
   logic      [NUM_TURNS-1:0] perm_q;
+  logic      [NUM_TURNS-1:0] open_d;
+  logic      [NUM_TURNS-1:0] bead_allowed;
   logic      [NUM_DIRS-1:0]  exp_left_d;
   logic      [NUM_DIRS-1:0]  exp_left_q;
   logic      [NUM_DIRS-1:0]  exp_right_d;
@@ -37,6 +41,16 @@ module bk_turn_ctl
     allowed[TURN_EN] = (ccw == BEAD_HERE) || (ccw == BEAD_BELOW);
     allowed[TURN_NW] = (ccw == BEAD_HERE) || (ccw == BEAD_ABOVE);
     return allowed;
+  endfunction
+
+  // Turns whose output port leads to an enabled node
+  function automatic logic [NUM_TURNS-1:0] turn_open(input logic [NUM_DIRS-1:0] links);
+    logic [NUM_TURNS-1:0] open;
+    open[TURN_ES] = links[SOUTH];
+    open[TURN_SW] = links[WEST];
+    open[TURN_EN] = links[NORTH];
+    open[TURN_NW] = links[WEST];
+    return open;
   endfunction
 
   // Left turns by arrival side (SE, WS, NW, EN)
@@ -58,6 +72,8 @@ module bk_turn_ctl
   endfunction
 
   localparam logic [NUM_TURNS-1:0] PERM_RESET = bead_perm(CW_RESET, CCW_RESET);
+  // Connectivity resets to no neighbor, so reset exports no restricted turn
+  localparam logic [NUM_TURNS-1:0] OPEN_RESET = PERM_RESET & turn_open('0);
 
   // Load the beads
   always_comb begin
@@ -69,20 +85,21 @@ module bk_turn_ctl
     end
   end
 
-  // Derive permissions from the next bead state
-  assign perm_d = bead_perm(cw_d, ccw_d);
+  // Permit what the next bead state allows and the masks leave
+  assign perm_d = bead_perm(cw_d, ccw_d) & ~mask_i;
 
-  // Export the turns a packet from each neighbor could take here
-  assign exp_left_d  = export_left(perm_d[TURN_EN], perm_d[TURN_NW]);
-  assign exp_right_d = export_right(perm_d[TURN_ES], perm_d[TURN_SW]);
+  // Export the permitted turns a packet from each neighbor could take here and leave by
+  assign open_d      = perm_d & turn_open(conn_i);
+  assign exp_left_d  = export_left(open_d[TURN_EN], open_d[TURN_NW]);
+  assign exp_right_d = export_right(open_d[TURN_ES], open_d[TURN_SW]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cw_q        <= CW_RESET;
       ccw_q       <= CCW_RESET;
       perm_q      <= PERM_RESET;
-      exp_left_q  <= export_left(PERM_RESET[TURN_EN], PERM_RESET[TURN_NW]);
-      exp_right_q <= export_right(PERM_RESET[TURN_ES], PERM_RESET[TURN_SW]);
+      exp_left_q  <= export_left(OPEN_RESET[TURN_EN], OPEN_RESET[TURN_NW]);
+      exp_right_q <= export_right(OPEN_RESET[TURN_ES], OPEN_RESET[TURN_SW]);
     end else begin
       cw_q        <= cw_d;
       ccw_q       <= ccw_d;
@@ -95,6 +112,8 @@ module bk_turn_ctl
   assign perm_o      = perm_q;
   assign exp_left_o  = exp_left_q;
   assign exp_right_o = exp_right_q;
+
+  assign bead_allowed = bead_perm(cw_q, ccw_q);
 
   // Bead encodings
   a_init_legal :
@@ -109,24 +128,48 @@ module bk_turn_ctl
     && (ccw_q inside {BEAD_BELOW, BEAD_HERE, BEAD_ABOVE}))
   else $error("bk_turn_ctl: illegal bead state");
 
-  // Permissions and exports follow the beads
+  // Permissions follow the beads and masks, exports the permissions and connectivity
   a_perm_follows_beads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_o == bead_perm(cw_q, ccw_q))
-  else $error("bk_turn_ctl: permissions %b disagree with beads cw %s ccw %s",
-               perm_o, cw_q.name(), ccw_q.name());
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> perm_o == (bead_allowed & ~$past(mask_i)))
+  else $error("bk_turn_ctl: permissions %b disagree with beads cw %s ccw %s and mask %b",
+               perm_o, cw_q.name(), ccw_q.name(), $past(mask_i));
 
   a_exp_follows_perm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    exp_left_o[WEST] == perm_o[TURN_EN]
-    && exp_right_o[WEST] == perm_o[TURN_ES]
-    && exp_right_o[NORTH] == perm_o[TURN_SW]
-    && exp_left_o[SOUTH] == perm_o[TURN_NW]
-    && exp_left_o[NORTH] && exp_right_o[SOUTH]
-    && exp_left_o[EAST] && exp_right_o[EAST])
-  else $error("bk_turn_ctl: exported bits left %b right %b disagree with permissions %b",
-               exp_left_o, exp_right_o, perm_o);
+    $past(rst_ni) |-> exp_left_o[WEST] == (perm_o[TURN_EN] && $past(conn_i[NORTH]))
+                   && exp_right_o[WEST] == (perm_o[TURN_ES] && $past(conn_i[SOUTH]))
+                   && exp_right_o[NORTH] == (perm_o[TURN_SW] && $past(conn_i[WEST]))
+                   && exp_left_o[SOUTH] == (perm_o[TURN_NW] && $past(conn_i[WEST]))
+                   && exp_left_o[NORTH] && exp_right_o[SOUTH]
+                   && exp_left_o[EAST] && exp_right_o[EAST])
+  else $error("bk_turn_ctl: exported bits left %b right %b disagree with permissions %b, conn %b",
+               exp_left_o, exp_right_o, perm_o, $past(conn_i));
 
-  // Right-boundary invariant at this node
+  // A masked turn is never permitted or exported
+  a_mask_forbids :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> (perm_o & $past(mask_i)) == '0
+                   && !(exp_right_o[WEST] && $past(mask_i[TURN_ES]))
+                   && !(exp_right_o[NORTH] && $past(mask_i[TURN_SW]))
+                   && !(exp_left_o[WEST] && $past(mask_i[TURN_EN]))
+                   && !(exp_left_o[SOUTH] && $past(mask_i[TURN_NW])))
+  else $error("bk_turn_ctl: masked turns %b permitted %b or exported, left %b right %b",
+               $past(mask_i), perm_o, exp_left_o, exp_right_o);
+
+  // No restricted turn is exported toward a missing or disabled output
+  a_exp_connected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> !(exp_right_o[WEST] && !$past(conn_i[SOUTH]))
+                   && !(exp_left_o[WEST] && !$past(conn_i[NORTH]))
+                   && !(exp_right_o[NORTH] && !$past(conn_i[WEST]))
+                   && !(exp_left_o[SOUTH] && !$past(conn_i[WEST])))
+  else $error("bk_turn_ctl: turn exported toward a closed port, left %b right %b conn %b",
+               exp_left_o, exp_right_o, $past(conn_i));
+
+  // A right boundary needs ES above SW, or EN below NW, in one segment. One bead
+  // of each kind per segment rules that out, so a node holds both turns of a
+  // bead only at the bead.
   a_cw_pair_at_bead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (perm_o[TURN_ES] && perm_o[TURN_SW]) |-> (cw_q == BEAD_HERE))
@@ -137,13 +180,26 @@ module bk_turn_ctl
     (perm_o[TURN_EN] && perm_o[TURN_NW]) |-> (ccw_q == BEAD_HERE))
   else $error("bk_turn_ctl: EN and NW both permitted away from the ccw bead");
 
+  a_cw_exports_at_bead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (exp_right_o[WEST] && exp_right_o[NORTH]) |-> (cw_q == BEAD_HERE))
+  else $error("bk_turn_ctl: ES and SW both exported away from the cw bead");
+
+  a_ccw_exports_at_bead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (exp_left_o[WEST] && exp_left_o[SOUTH]) |-> (ccw_q == BEAD_HERE))
+  else $error("bk_turn_ctl: EN and NW both exported away from the ccw bead");
+
+  // Each bead permits one of its turns before the masks
   a_cw_one_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_o[TURN_ES] || perm_o[TURN_SW])
-  else $error("bk_turn_ctl: neither ES nor SW permitted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bead_allowed[TURN_ES] || bead_allowed[TURN_SW])
+  else $error("bk_turn_ctl: cw bead %s permits neither ES nor SW", cw_q.name());
 
   a_ccw_one_turn :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_o[TURN_EN] || perm_o[TURN_NW])
-  else $error("bk_turn_ctl: neither EN nor NW permitted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bead_allowed[TURN_EN] || bead_allowed[TURN_NW])
+  else $error("bk_turn_ctl: ccw bead %s permits neither EN nor NW", ccw_q.name());
 
   // Beads move only on init
   a_beads_static :
