@@ -1,0 +1,659 @@
+Routing around fault regions
+============================
+
+Bukavu-NoC routes with LBDR and the abacus turn model of "A Reconfigurable
+Fault-tolerance Routing Algorithm with Traffic Balance Strategy in NoC"
+(section 3 and section 4.1). Harvested and retired tiles are grown into
+rectangular fault regions, each router on the ring around a region follows a
+detour table, and per-node turn masks keep the restricted turns of every
+column segment free of a right boundary. This document gives the rules in
+full. The Python model ``dv/model/bk_regions.py`` implements them, proves
+them deadlock-free and complete, and gives the legal set of every node, input
+and destination for a fault pattern.
+
+Coordinates, ports and turns are those of ``bk_pkg``. ``x`` grows to the
+east and ``y`` to the north. A turn is named by the direction of travel
+before and after it, so ES is a packet moving east that leaves south.
+
+Formation
+---------
+
+Every node starts faulty if it is harvested or retired. Both rules of the
+paper's section 2 are applied until nothing changes:
+
+* A node with two or more faulty neighbors becomes faulty.
+* A node with a faulty horizontal neighbor and a faulty node two hops away
+  vertically becomes faulty, and likewise with the directions exchanged.
+
+The faulty nodes then form disjoint rectangles, and no enabled node has more
+than one faulty neighbor. A node disabled by the rules is reported as
+absorbed.
+
+A rectangle that touches the north and the south edge but neither the west
+nor the east edge cuts the mesh in two, and so does one that touches the west
+and the east edge but neither the north nor the south edge. The side with
+fewer enabled tiles is then disabled (the east or the north side on a tie),
+those tiles are reported as sacrificed, and the rules run again. This repeats
+until no rectangle cuts the mesh, so every pair of enabled tiles stays
+connected.
+
+A recompute starts from the previous disabled set plus the new faults, so the
+disabled set only grows until reset. Note that the rules can disable every
+tile (a 2x2 mesh with (0,0) and (1,1) faulty). The model refuses such a
+pattern, and the block must then refuse every packet.
+
+Region types
+------------
+
+The type of a region follows from the mesh edges it touches. A region that
+touches three edges belongs to the family of the edge opposite the one it
+misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edges touched
+     - Type
+     - Rule set
+   * - none
+     - FB-5
+     - south
+   * - north
+     - FB-2
+     - south
+   * - north, west
+     - FB-1
+     - south
+   * - north, east
+     - FB-3
+     - south
+   * - east (or north, south and east)
+     - FB-6
+     - south
+   * - south, east
+     - FB-9
+     - south
+   * - south
+     - FB-8
+     - south, upside down
+   * - south, west
+     - FB-7
+     - south, upside down
+   * - west (or north, south and west)
+     - FB-4
+     - west edge
+
+A region that touches north, west and east is an FB-2, and one that touches
+south, west and east is an FB-8.
+
+The south rule set is written for a region that eastbound traffic passes on
+its south side. FB-7 and FB-8 use it upside down: you mirror the rows
+(``y`` becomes ``ROWS-1-y``), which exchanges north with south, ES with EN
+and SW with NW, and the cw bead with the ccw bead. An FB-8 is then an FB-2 and
+an FB-7 an FB-1. Everything below is written for the south rule set in this
+frame.
+
+Ring, extensions and records
+----------------------------
+
+A region occupies columns ``x_lo`` to ``x_hi`` and rows ``y_lo`` to ``y_hi``.
+Its ring is the loop of nodes one step outside it: column ``w = x_lo-1``
+(west side), column ``e = x_hi+1`` (east side), row ``n = y_hi+1`` (north
+side), row ``s = y_lo-1`` (south side) and the four corners. Ring nodes off
+the mesh do not exist. The band of a region is its rows ``y_lo`` to ``y_hi``.
+
+Three boundaries are extended, as in the paper's section 2:
+
+* from the south-west corner of an FB-2 or FB-5, south;
+* from the north-east corner of an FB-5, north;
+* from the north-west corner of an FB-8, north (the first case upside down).
+
+An extension stops at the first node that lies on another region's ring, or
+at the mesh edge. That node is M for an extension that runs south and m for
+one that runs north.
+
+A node holds one record (``region_rec_t``) for each region whose ring it is
+on, and for each region whose extension column passes it between the region's
+far corner and the reference node. The west column of an FB-2 or FB-5 holds
+the row of M from the top of its west side (the north-west corner of an FB-5)
+down to the node above M, and the
+east column of an FB-5 holds the row of m from the south-east corner up to
+the node below m. M and m themselves hold no record of the region.
+
+No node needs more than two records (``REGION_RECORDS`` = 2). Two is reached
+by a node on two rings (the north-east corner of one region and the
+south-west corner of another) and by a node that two extensions pass.
+
+Turn permissions and masks
+--------------------------
+
+Each node permits a restricted turn when its bead permits it and its mask
+does not forbid it. The bead rules are those of the paper's section 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Turn
+     - Permitted by the bead when
+   * - ES
+     - the cw bead is at the node or above it
+   * - SW
+     - the cw bead is at the node or below it
+   * - EN
+     - the ccw bead is at the node or below it
+   * - NW
+     - the ccw bead is at the node or above it
+
+A node exports a turn to its upstream neighbor (the LBDR bits ``Ren``,
+``Res``, ``Rsw`` and ``Rnw``) only when it permits the turn and the turn's
+output port leads to an enabled node. So a node on the north side of a
+region exports no ES, because its south port is disconnected.
+
+The masks are set during formation and stay fixed until the next epoch. Each
+node keeps four mask bits, one per ``turn_e``, beside its records. A mask is
+propagated along a column segment from the ring node or reference node that
+starts it, one hop per cycle. The table lists the masks in the frame of the
+region.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Types
+     - Column and rows
+     - Turns masked
+   * - FB-2, FB-5
+     - column ``w``, above M, to the top of the segment
+     - ES
+   * - FB-2, FB-5
+     - column ``w``, from M up to ``y_hi-1``
+     - SW
+   * - FB-1, FB-2, FB-5
+     - column ``e``, above ``s``, to the top of the segment
+     - ES
+   * - FB-1, FB-2, FB-5
+     - column ``e``, above ``s``, up to m (FB-5) or the top of the segment
+     - NW
+   * - FB-5
+     - column ``e``, below ``s``, and from ``n`` up to the node below m
+     - EN
+   * - FB-5, FB-6
+     - each region column, above the north side
+     - ES
+   * - FB-5, FB-6
+     - each region column, below the south side
+     - EN
+   * - FB-4
+     - column ``e``, above ``s``
+     - ES, NW
+   * - FB-4
+     - column ``e``, below ``n``
+     - SW, EN
+   * - FB-4
+     - each region column, above the north side
+     - ES, NW
+   * - FB-4
+     - each region column, below the south side
+     - SW, EN
+
+The masks alone keep the network deadlock-free. The proofs also place beads
+outside the limits given below.
+
+Beads
+-----
+
+Every column segment has one cw and one ccw bead. After each formation the
+cw bead rests on the bottom node of the segment and the ccw bead on the top
+node, which follows the paper's initialization rules (1) to (4) with rule (3)
+at the mesh edges. In a segment of one node no restricted turn is possible.
+
+The bead controller keeps each bead within the limits below, so that it is
+never moved to a node where the masks leave its turns forbidden.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Types
+     - Segment
+     - Limit
+   * - FB-5, FB-6
+     - above the north side
+     - cw pinned on the north side node
+   * - FB-5, FB-6
+     - below the south side
+     - ccw pinned on the south side node
+   * - FB-2, FB-5
+     - column ``w``
+     - cw at M or below
+   * - FB-8
+     - column ``w``
+     - ccw at m or above
+   * - FB-5
+     - column ``e``
+     - cw at ``y_hi`` or below, ccw at m or above
+
+Routing
+-------
+
+A packet for the node itself leaves through the local port. Otherwise the
+legal set starts from the LBDR candidates of the paper's section 4.1: the
+productive directions whose neighbor is enabled, never back through the input,
+each kept when the node permits the turn that it makes here and the neighbor
+exports the turn that the packet will need there. A candidate whose own turn
+or neighbor turn is masked, or whose neighbor turn leads to a disconnected
+port, is dropped when the head is written, so only the bead permissions
+remain for the allocation cycle.
+
+On a ring or extension node the detour table then applies. An entry marked
+*only* replaces the legal set. An entry marked *forced* adds its port to the
+LBDR candidates whatever the beads say, and may suppress a candidate. Every
+case that the table does not list is plain LBDR. A node with two records
+applies both, and an *only* entry wins.
+
+The arrival is the direction of travel into the node, or injected for a
+packet from the local port. Where an entry lists no arrival, the arrivals
+that would turn the packet back cannot reach that state, and the proof checks
+that no 180-degree turn is reachable.
+
+South rule set
+~~~~~~~~~~~~~~
+
+Eastbound packets blocked in the band go down the west side, along the south
+side and up the east side. Westbound packets blocked in the band go down the
+east side. Packets blocked at the north or south side go round the west side,
+except northbound packets for the band east of the region.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Arrival
+     - Destination
+     - Legal set
+   * - west side
+     -
+     - in the band, east of the region
+     - S only
+   * - west side
+     - injected
+     - below M
+     - W only
+   * - north-west corner
+     - south, west, injected
+     - below M
+     - W only
+   * - south-west corner
+     -
+     - in the band, east of the region
+     - E only
+   * - south-west corner (not M), extension above M
+     - west, injected
+     - below M
+     - W forced, S suppressed
+   * - south side
+     -
+     - in the band, east of the region
+     - E only
+   * - south side
+     -
+     - above the band, column ``x_lo`` or east
+     - W only
+   * - south-east corner
+     - south
+     - west of ``e``, or above m
+     - W only
+   * - south-east corner
+     - north, west, injected
+     - above m
+     - W forced, N suppressed
+   * - south-east corner
+     - east, north, injected
+     - in the band, column ``e`` or east
+     - N forced
+   * - east side
+     - west, south, injected
+     - west of ``e``, or above m
+     - S only
+   * - north-east corner
+     - south
+     - west of ``e``, below ``n``
+     - S forced
+   * - north-east corner, extension below m
+     - west, injected
+     - above m
+     - W forced, N suppressed
+   * - north side
+     -
+     - below ``n``, column ``x_lo`` or east
+     - W only
+
+"Below M" applies only where the node has an enabled west neighbor. In
+column 0 no SW turn exists, so nothing needs to be sent west there.
+
+The restricted turns that these entries force are ES on the west side, SW at
+the north-west corner and on the north side, NW on the south side and at the
+south-east corner, and EN and SW at the south-east corner.
+
+West edge rule set (FB-4)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An FB-4 has no west side, so every detour passes its east side. Packets
+blocked at the north side go east and down the east side, packets blocked at
+the south side go east and up, and westbound packets go up or down the east
+side to the corner nearer their destination.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Arrival
+     - Destination
+     - Legal set
+   * - north side
+     -
+     - below ``n``
+     - E only
+   * - south side
+     -
+     - above ``s``
+     - E only
+   * - north-east corner
+     - east
+     - below ``n``, column ``e`` or west
+     - S only
+   * - north-east corner
+     - east
+     - below ``n``, east of ``e``
+     - S forced
+   * - north-east corner
+     - south, west, injected
+     - below ``n``, west of ``e``
+     - S only
+   * - north-east corner
+     - north
+     - above ``n``, or row ``n`` west of ``e``
+     - W only
+   * - east side
+     -
+     - west of ``e``, above the band
+     - N only
+   * - east side
+     -
+     - west of ``e``, below the band
+     - S only
+   * - south-east corner
+     - east
+     - above ``s``, column ``e`` or west
+     - N only
+   * - south-east corner
+     - east
+     - above ``s``, east of ``e``
+     - N forced
+   * - south-east corner
+     - west
+     - above ``s``, column ``e`` or west
+     - N only
+   * - south-east corner
+     - north, injected
+     - above ``s``, west of ``e``
+     - N only
+   * - south-east corner
+     - south
+     - below ``s``, or row ``s`` west of ``e``
+     - W only
+
+An FB-4 forms a clockwise right boundary (ES at its north-east corner, SW at
+its south-east corner) and a counter-clockwise one (EN at the south-east
+corner, NW at the north-east corner) in its east column. No packet runs on
+past a corner: one that reaches the north-east corner from below, or the
+south-east corner from above, leaves westward, so each chain of forced turns
+ends at the corner where it started. A ring through both boundaries then
+needs a turn back east above the region and another below it. The masks
+forbid every bead turn that could make one, but forced turns of other regions
+can still make them (see Known open case).
+
+Departures from the paper
+-------------------------
+
+The paper gives the detours of FB-2, FB-4 and FB-5 and calls the rest
+similar. The south rule set fills in the rest. Where the paper's rule as
+written fails, the table below gives the smallest failing case that the model
+finds (on 5x5 where one exists) and the change. Each failing case is a test
+in ``dv/model/test_regions.py``, which shows that the pattern passes with the
+change and fails without it. You can repeat a search with
+``python3 dv/model/bk_regions.py --witness --paper RULE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule as written
+     - Failing case
+     - Change
+   * - The LBDR bits carry the bead registers only (section 4.1).
+     - FB-5 at (1,1). A packet from (0,2) to (1,0) is sent east along the
+       north side, because (1,2) exports ES, and ends with no legal port at
+       (1,2).
+     - A turn is exported only when its output port leads to an enabled
+       node (``lbdr-blind``).
+   * - The extension rules keep SW out of the extension column (section 3).
+     - FB-8 at (2,0), and design review case S1 (FB-2 at (2,4) on 5x5). SW stays
+       permitted in column 1 under the forced turn at the west side, and a
+       ring of four waits closes at the initial beads.
+     - SW is masked from M up to the row below the top of the west side
+       (``sw-open``).
+   * - In an extension column the ccw bead stays at m or above (section 3).
+     - FB-5 at (1,1), and design review finding 1 (FB-5 at (4,3) on 8x8). NW
+       above the north-east corner closes a counter-clockwise ring with the
+       forced EN at the south-east corner.
+     - NW is masked in column ``e`` from the row above ``s`` up to m
+       (``ne-nw``).
+   * - In the east column of an FB-5 the cw bead stays at the north-east
+       corner or below (section 3).
+     - None with the other changes in place: no packet reaches the north-east
+       corner moving east with a destination to the south.
+     - The cw bead stays at ``y_hi`` or below, and ES is masked from the
+       north-east corner up, so that the permitted turns never form a right
+       boundary with the forced SW at the south-east corner (``ne-cw``).
+   * - On the north extension, a packet for the west or above m first goes
+       west (section 4.1, case 3).
+     - FB-5 at (1,1) and (3,3). A packet from (1,3) to (4,3) loops for ever
+       between the two regions.
+     - A packet for above m never turns west out of column ``e``. The
+       south-east corner and the east side send it back west along the south
+       side, and the north-east corner and the extension send it west only
+       when it arrives from the east or is injected (``m-west``).
+   * - Every eastbound packet blocked at the west side, including north-east
+       and south-east ones, goes to the south-west corner (section 4.1,
+       case 2).
+     - FB-5 at (1,1) and (3,3). Packets for above the band ride the forced EN
+       past the north-east corner and close a counter-clockwise ring.
+     - Only packets for the band east of the region are forced round the
+       south. The others follow LBDR, whose bits keep them off the west side
+       unless the turn they need is permitted (``all-eastbound``).
+   * - A packet on the extension with a destination below M goes west
+       (section 4.1, case 3).
+     - FB-7 at (0,0) and FB-5 at (2,2). A packet injected at M (1,1) for
+       (1,0) is sent west and must turn back.
+     - No packet is sent west at M itself (``divert-at-ref``).
+   * - Past the corners of an FB-4, LBDR resumes (section 4.1, case 2).
+     - FB-5 at (1,1), FB-4 at (0,4) and FB-5 at (1,7) on 4x9. The forced ES
+       and EN of the FB-4 run on down and up its east column into the forced
+       SW and NW of the two FB-5 sides and close a ring.
+     - A packet that reaches the north-east corner from below, or the
+       south-east corner from above, leaves westward (``fb4-through``).
+   * - FB-4 cannot close a ring because of its position (section 4.2).
+     - FB-4 at (0,2). Bead NW at (1,4) and bead SW at (1,0) close a
+       figure-of-eight round the region through its two right boundaries, at
+       the initial beads.
+     - The FB-4 masks of the table above (``fb4-open``).
+
+Proofs
+------
+
+The model builds the channel dependency graph of every state that a packet
+can reach from its injection, forced detours included, and checks that it has
+no cycle. It also follows every choice from every injection and checks that
+each packet is delivered, with no empty legal set, no 180-degree turn, no
+output off the mesh or into a disabled node and no cycle of states. Both
+checks come from ``dv/model/bk_model.py``.
+
+Each pattern is checked at these bead states:
+
+* the initial beads;
+* all beads together at each of the four combinations of segment ends;
+* each bead of each segment at each end of its segment and of its limits, the
+  others initial;
+* three random placements anywhere in each segment, seeded from the pattern.
+
+Patterns that give the same disabled set are checked once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Patterns
+     - Result
+     - Time on 8 cores
+   * - 5x5, every pattern of up to three faults
+     - 2,625 patterns, 1,346 distinct disabled sets, 25,147 bead states
+     - no failure, at most 2 records per node
+     - 1 minute
+   * - 5x5, every pattern of up to two faults
+     - 285 distinct disabled sets, 5,372 bead states
+     - no failure
+     - 20 seconds
+   * - 4x4, every pattern of up to four faults
+     - 346 distinct disabled sets, 5,309 bead states
+     - no failure
+     - 8 seconds
+   * - 3x7, every pattern of up to three faults
+     - 783 distinct disabled sets, 11,983 bead states
+     - no failure
+     - 13 seconds
+   * - Design review finding 1, FB-5 at (4,3) on 8x8
+     - 1
+     - no failure
+     - 4 seconds
+   * - Design review case S1, FB-2 at (2,4) on 5x5
+     - 1
+     - no failure
+     - under 1 second
+   * - 12x8, the eight harvest patterns
+     - 8 patterns of 10 faults
+     - no failure, at most 2 records per node
+     - 25 seconds
+   * - 12x8, seeded patterns of 10 faults
+     - 200 patterns, one of which disables every tile
+     - no failure in the other 199
+     - 4 minutes
+   * - 8x8, seeded patterns of 6 faults
+     - 200 patterns
+     - no failure
+     - 2 minutes
+   * - 6x6, seeded patterns of 4 faults
+     - 300 patterns
+     - no failure
+     - 20 seconds
+   * - 16x16, seeded patterns of 25 faults
+     - 60 patterns, 53 that leave tiles enabled
+     - 1 failure, the known open case below
+     - 4 minutes
+
+Seeded patterns draw their faults with the seed of the name
+``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You
+repeat a run with, for example::
+
+    python3 dv/model/bk_regions.py --cols 12 --rows 8 --faults 10 --patterns 200
+
+The 5x5 run up to three faults and the harvest run at every bead state are
+marked ``exhaustive`` and left out of the default test run. You run them
+with::
+
+    python3 -m pytest dv/model/test_regions.py -m exhaustive -s
+
+The default run checks the 5x5 patterns up to two faults and the harvest
+patterns at the initial beads and the four joint extremes, and takes about 40
+seconds. The exhaustive tests take 90 seconds more. The same proofs run from
+the command line::
+
+    python3 dv/model/bk_regions.py --cols 5 --rows 5 --faults 3
+    python3 dv/model/bk_regions.py --harvest
+
+Known open case
+---------------
+
+An FB-4 can still close a ring when other regions lie above and below it in
+the columns up to its east column. On 6x10 with (3,0), (0,5), (2,5), (4,5)
+and (4,8) faulty (an FB-8, an FB-4 spanning columns 0 to 4 and an FB-5), the
+forced NW on the south side of the FB-5 turns packets back east above the
+FB-4, the forced EN on the west side of the FB-8 turns them back east below
+it, and the two right boundaries of the FB-4 join them into a ring at the
+initial beads. The seeded 16x16 run found the same shape with FB-5s above and
+below. No rule of this document removes it yet, and
+``test_west_edge_shadow_ring`` holds the case as an expected failure. Every
+other pattern that the runs above checked is deadlock-free and complete.
+
+Harvest patterns
+----------------
+
+The harvest patterns have 10 faults each on the default 12x8 mesh. Pattern
+``harvest-K`` draws its tiles with the seed of its name (the first 31 bits of
+the SHA-256 of ``harvest-K``). The table gives two uniform-random bounds in
+flits per enabled tile per cycle. The bisection bound takes every straight cut
+between two columns or two rows and holds for any routing. The channel load
+bound splits every packet evenly over its legal outputs at the initial beads
+and takes the busiest link, so it shows what the detours and masks cost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - Faulty tiles
+     - Enabled
+     - Bisection
+     - Channel load
+   * - harvest-0
+     - (6,1) (9,1) (2,2) (4,2) (6,2) (8,3) (3,5) (4,5) (1,6) (8,7)
+     - 33
+     - 0.118
+     - 0.118
+   * - harvest-1
+     - (8,0) (3,1) (10,2) (2,3) (3,3) (4,4) (10,4) (6,6) (10,6) (6,7)
+     - 76
+     - 0.223
+     - 0.076
+   * - harvest-2
+     - (4,0) (3,2) (7,2) (10,2) (2,3) (6,4) (8,4) (4,5) (5,5) (0,7)
+     - 41
+     - 0.190
+     - 0.114
+   * - harvest-3
+     - (0,0) (7,0) (3,1) (2,2) (8,2) (0,3) (4,3) (11,4) (11,6) (1,7)
+     - 66
+     - 0.291
+     - 0.120
+   * - harvest-4
+     - (0,1) (1,1) (1,2) (2,2) (9,2) (0,4) (8,5) (10,5) (6,6) (5,7)
+     - 65
+     - 0.227
+     - 0.109
+   * - harvest-5
+     - (0,1) (9,1) (4,2) (11,2) (7,3) (3,5) (6,5) (4,7) (5,7) (9,7)
+     - 32
+     - 0.150
+     - 0.150
+   * - harvest-6
+     - (8,1) (8,2) (11,2) (7,3) (9,3) (10,3) (5,5) (11,5) (9,6) (11,6)
+     - 54
+     - 0.189
+     - 0.161
+   * - harvest-7
+     - (2,0) (4,0) (8,0) (7,1) (8,1) (9,1) (4,4) (7,6) (8,7) (11,7)
+     - 81
+     - 0.212
+     - 0.126
+
+Four patterns have a bisection bound above the 0.20 target, and none reaches
+it under the channel load bound at the initial beads. The busiest links are
+the south-side rows that carry the band traffic of both directions. Bead
+migration spreads the ES and EN turns over more rows, so the channel load
+bound at the initial beads is the pessimistic case.

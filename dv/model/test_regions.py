@@ -1,0 +1,443 @@
+"""Fault region model tests"""
+
+import time
+
+import pytest
+
+import bk_model as bm
+import bk_regions as br
+from bk_model import EAST, LOCAL, NORTH, SOUTH, WEST, TURN_EN, TURN_ES, TURN_NW, TURN_SW
+
+REGION_RECORDS = 2
+
+
+def at(mesh, *coords):
+    return [mesh.index(x, y) for x, y in coords]
+
+
+def coords(mesh, nodes):
+    return sorted((mesh.coord(node) for node in nodes))
+
+
+def region_map(cols, rows, *faults, paper=()):
+    mesh = bm.Mesh(cols, rows)
+    return br.RegionMap(br.form(mesh, at(mesh, *faults)), paper)
+
+
+def boxes(formation):
+    return [(r.x_lo, r.y_lo, r.x_hi, r.y_hi, r.rtype) for r in formation.regions]
+
+
+def run_full(request):
+    if "exhaustive" not in (request.config.getoption("markexpr") or ""):
+        pytest.skip("runs with -m exhaustive")
+
+
+# ---------------------------------------------------------------------------
+# Formation
+# ---------------------------------------------------------------------------
+
+
+def test_rule_one_fills_gap_and_corner():
+    mesh = bm.Mesh(5, 5)
+    formation = br.form(mesh, at(mesh, (1, 1), (1, 3), (3, 3)))
+    assert boxes(formation) == [(1, 1, 3, 3, 5)]
+    assert coords(mesh, formation.absorbed) == [(1, 2), (2, 1), (2, 2), (2, 3), (3, 1), (3, 2)]
+    assert not formation.sacrificed
+
+
+def test_rule_two_knight_pattern():
+    # (2,1) has a faulty west neighbor and a faulty tile two rows up
+    mesh = bm.Mesh(5, 5)
+    formation = br.form(mesh, at(mesh, (1, 1), (2, 3)))
+    assert boxes(formation) == [(1, 1, 2, 3, 5)]
+
+
+def test_region_touching_both_edges_in_one_column():
+    # Column 1 fills and cuts the mesh, so the smaller west side goes
+    mesh = bm.Mesh(5, 5)
+    formation = br.form(mesh, at(mesh, (1, 0), (1, 2), (1, 4)))
+    assert boxes(formation) == [(0, 0, 1, 4, 4)]
+    assert coords(mesh, formation.sacrificed) == [(0, y) for y in range(5)]
+    assert coords(mesh, formation.absorbed) == [(1, 1), (1, 3)]
+    check(br.RegionMap(formation))
+
+
+def test_partition_tie_gives_up_east_side():
+    mesh = bm.Mesh(5, 5)
+    formation = br.form(mesh, at(mesh, (2, 0), (2, 2), (2, 4)))
+    assert boxes(formation) == [(2, 0, 4, 4, 6)]
+    assert len(formation.sacrificed) == 10
+
+
+def test_row_partition_tie_gives_up_north_side():
+    mesh = bm.Mesh(5, 5)
+    formation = br.form(mesh, at(mesh, (0, 2), (2, 2), (4, 2)))
+    assert boxes(formation) == [(0, 2, 4, 4, 2)]
+    assert coords(mesh, formation.sacrificed) == [(x, y) for x in range(5) for y in (3, 4)]
+    check(br.RegionMap(formation))
+
+
+def test_one_node_segment_next_to_region():
+    # (2,4) is a segment of one node above the FB-5 at (2,3)
+    regions = region_map(5, 5, (2, 3))
+    mesh = regions.mesh
+    assert boxes(regions.formation) == [(2, 3, 2, 3, 5)]
+    assert bm.Segment(2, 4, 4) in bm.segments(mesh, regions.enabled)
+    state = regions.initial_beads()
+    top = mesh.index(2, 4)
+    assert state.cw[top] == state.ccw[top] == bm.BEAD_HERE
+    check(regions)
+
+
+def test_one_node_gap_between_regions_merges():
+    # Rule 1 leaves no one-node segment between two regions in a column
+    mesh = bm.Mesh(5, 5)
+    formation = br.form(mesh, at(mesh, (2, 1), (2, 3)))
+    assert boxes(formation) == [(2, 1, 2, 3, 5)]
+    assert coords(mesh, formation.absorbed) == [(2, 2)]
+    formation = br.form(mesh, at(mesh, (1, 1), (3, 1)))
+    assert boxes(formation) == [(1, 1, 3, 1, 5)]
+
+
+def test_recompute_is_monotone():
+    # Boot fills column 5 and gives up columns 0-4, then (6,3) retires
+    mesh = bm.Mesh(12, 8)
+    boot = br.form(mesh, at(mesh, (5, 0), (5, 2), (5, 4), (5, 6), (5, 7)))
+    assert boxes(boot) == [(0, 0, 5, 7, 4)]
+    assert len(boot.sacrificed) == 40
+    later = br.form(mesh, set(boot.faulty) | set(at(mesh, (6, 3))), boot.disabled)
+    assert later.disabled >= boot.disabled
+    assert boxes(later) == [(0, 0, 6, 7, 4)]
+    assert len(later.enabled) == 40
+    check(br.RegionMap(later))
+
+
+def test_every_tile_disabled_is_refused():
+    mesh = bm.Mesh(2, 2)
+    with pytest.raises(ValueError):
+        br.form(mesh, at(mesh, (0, 0), (1, 1)))
+
+
+# ---------------------------------------------------------------------------
+# Classification, rings, extensions and records
+# ---------------------------------------------------------------------------
+
+NINE_TYPES = [
+    ((0, 4), 1),
+    ((2, 4), 2),
+    ((4, 4), 3),
+    ((0, 2), 4),
+    ((2, 2), 5),
+    ((4, 2), 6),
+    ((0, 0), 7),
+    ((2, 0), 8),
+    ((4, 0), 9),
+]
+
+
+@pytest.mark.parametrize("fault,rtype", NINE_TYPES, ids=[f"FB-{t}" for _, t in NINE_TYPES])
+def test_classification(fault, rtype):
+    regions = region_map(5, 5, fault)
+    assert boxes(regions.formation) == [(*fault, *fault, rtype)]
+    check(regions)
+
+
+def test_three_edge_regions_join_the_family_opposite_the_missing_edge():
+    mesh = bm.Mesh(6, 4)
+    assert br.classify(mesh, 0, 0, 2, 3) == 4
+    assert br.classify(mesh, 3, 0, 5, 3) == 6
+    assert br.classify(mesh, 0, 2, 5, 3) == 2
+    assert br.classify(mesh, 0, 0, 5, 1) == 8
+    with pytest.raises(ValueError):
+        br.classify(mesh, 2, 0, 3, 3)
+
+
+def test_ring_positions():
+    region = br.Region(2, 2, 3, 4, 5)
+    expected = {
+        (1, 5): br.RING_NW,
+        (2, 5): br.RING_NORTH,
+        (3, 5): br.RING_NORTH,
+        (4, 5): br.RING_NE,
+        (1, 3): br.RING_WEST,
+        (4, 2): br.RING_EAST,
+        (1, 1): br.RING_SW,
+        (3, 1): br.RING_SOUTH,
+        (4, 1): br.RING_SE,
+        (2, 3): br.RING_NONE,
+        (0, 3): br.RING_NONE,
+        (5, 6): br.RING_NONE,
+    }
+    for (x, y), pos in expected.items():
+        assert region.ring_position(x, y) == pos, (x, y)
+
+
+def reference_names(regions):
+    mesh = regions.mesh
+    return {
+        (r.x_lo, r.y_lo): tuple(None if node is None else mesh.coord(node) for node in regions.reference_nodes(r))
+        for r in regions.regions
+    }
+
+
+def test_reference_nodes():
+    # Extensions reach the mesh edge
+    assert reference_names(region_map(5, 5, (2, 2))) == {(2, 2): ((1, 0), (3, 4))}
+    assert reference_names(region_map(8, 8, (4, 3))) == {(4, 3): ((3, 0), (5, 7))}
+    assert reference_names(region_map(5, 5, (2, 4))) == {(2, 4): ((1, 0), None)}
+
+    # An FB-8 extends north from its north-west corner
+    assert reference_names(region_map(5, 5, (2, 0))) == {(2, 0): (None, (1, 4))}
+
+    # Extensions end on another region's ring
+    assert reference_names(region_map(6, 6, (3, 3), (1, 0))) == {(1, 0): (None, (0, 5)), (3, 3): ((2, 1), (4, 5))}
+    assert reference_names(region_map(6, 6, (2, 2), (4, 5))) == {(2, 2): ((1, 0), (3, 4)), (4, 5): ((3, 3), None)}
+
+
+def test_records_along_extensions():
+    regions = region_map(6, 6, (3, 3), (1, 0))
+    mesh = regions.mesh
+    fb5 = next(r for r in regions.regions if r.rtype == 5)
+    column = {y: [str(record) for record in regions.records[mesh.index(2, y)] if record.region == fb5] for y in range(6)}
+
+    # The west column of the FB-5 holds M's row from its NW corner down to M
+    assert column[4] == [f"{fb5} NW ext south ref row 1"]
+    assert column[3] == [f"{fb5} W ext south ref row 1"]
+    assert column[2] == [f"{fb5} SW ext south ref row 1"]
+    assert column[1] == [] and column[0] == []
+    assert len(regions.records[mesh.index(2, 1)]) == 1
+
+
+def test_records_per_node_at_most_two():
+    counts = []
+    for faults in ([(2, 2)], [(3, 3), (1, 0)], [(2, 2), (4, 5)], [(1, 1), (3, 3)]):
+        regions = region_map(6, 6, *faults)
+        counts.append(max(len(found) for found in regions.records.values()))
+        assert max(len(found) for found in regions.records_used().values()) <= counts[-1]
+    assert max(counts) == REGION_RECORDS
+
+    # (2,2) is the north-east corner of one FB-5 and the south-west corner of another
+    regions = region_map(6, 6, (1, 1), (3, 3))
+    corner = regions.records[regions.mesh.index(2, 2)]
+    assert sorted(record.pos for record in corner) == [br.RING_NE, br.RING_SW]
+
+
+# ---------------------------------------------------------------------------
+# Beads, masks and detours
+# ---------------------------------------------------------------------------
+
+
+def masked_rows(regions, x, turn):
+    mesh = regions.mesh
+    return [y for y in range(mesh.rows) if regions.masked(mesh.index(x, y), turn)]
+
+
+def test_initial_beads_and_limits_fb5():
+    regions = region_map(8, 8, (4, 3))
+    mesh = regions.mesh
+    limits = regions.bead_limits()
+
+    # cw pinned above the region, ccw pinned below it
+    assert limits[bm.Segment(4, 4, 7)][:2] == (4, 4)
+    assert limits[bm.Segment(4, 0, 2)][2:] == (2, 2)
+
+    # cw under M in the west column, strictly below the NE corner in the east column
+    assert limits[bm.Segment(3, 0, 7)][:2] == (0, 0)
+    assert limits[bm.Segment(5, 0, 7)] == (0, 3, 7, 7)
+    state = regions.initial_beads()
+    assert state.cw[mesh.index(5, 0)] == bm.BEAD_HERE and state.ccw[mesh.index(5, 7)] == bm.BEAD_HERE
+
+
+def test_masks_fb5_columns():
+    regions = region_map(8, 8, (4, 3))
+
+    # West column: no ES above M, no SW under the forced ES at (3,3)
+    assert masked_rows(regions, 3, TURN_ES) == list(range(1, 8))
+    assert masked_rows(regions, 3, TURN_SW) == [0, 1, 2]
+
+    # East column: no ES or NW from the NE corner up, no EN but at the SE corner
+    assert masked_rows(regions, 5, TURN_ES) == list(range(3, 8))
+    assert masked_rows(regions, 5, TURN_NW) == list(range(3, 8))
+    assert masked_rows(regions, 5, TURN_EN) == [0, 1, 4, 5, 6]
+
+    # Pins: no ES above the north side, no EN below the south side
+    assert masked_rows(regions, 4, TURN_ES) == [5, 6, 7]
+    assert masked_rows(regions, 4, TURN_EN) == [0, 1]
+
+
+def legal(regions, state, x, y, in_port, dst):
+    mesh = regions.mesh
+    return regions.route_fn(state)(mesh.index(x, y), in_port, mesh.index(*dst))
+
+
+def test_detours_around_fb5():
+    regions = region_map(8, 8, (4, 3))
+    state = regions.initial_beads()
+
+    # P (0,3)->(6,3): forced ES, east along the south side, forced EN
+    assert legal(regions, state, 3, 3, WEST, (6, 3)) == {SOUTH}
+    assert legal(regions, state, 3, 2, NORTH, (6, 3)) == {EAST}
+    assert legal(regions, state, 4, 2, WEST, (6, 3)) == {EAST}
+    assert NORTH in legal(regions, state, 5, 2, WEST, (6, 3))
+
+    # Q (7,3)->(3,6): blocked westbound goes down, never NW at the NE corner
+    assert legal(regions, state, 5, 3, EAST, (3, 6)) == {SOUTH}
+    assert legal(regions, state, 5, 2, NORTH, (3, 6)) == {WEST}
+    assert legal(regions, state, 4, 2, EAST, (3, 6)) == {WEST}
+
+    # Blocked southbound goes west, blocked northbound west or into the band
+    assert legal(regions, state, 4, 4, NORTH, (4, 0)) == {WEST}
+    assert legal(regions, state, 4, 2, SOUTH, (4, 7)) == {WEST}
+    assert legal(regions, state, 4, 2, SOUTH, (7, 3)) == {EAST}
+
+    # Destinations below M leave the west column at the NW corner
+    regions = region_map(6, 6, (3, 3), (1, 0))
+    state = regions.initial_beads()
+    assert legal(regions, state, 2, 4, NORTH, (2, 0)) == {WEST}
+    assert legal(regions, state, 2, 3, LOCAL, (2, 0)) == {WEST}
+
+
+def test_review_case_s1():
+    # Only (2,4) harvested: its extension runs down column 1 to M (1,0)
+    regions = region_map(5, 5, (2, 4))
+    state = regions.initial_beads()
+    assert masked_rows(regions, 1, TURN_SW) == [0, 1, 2, 3]
+    assert masked_rows(regions, 1, TURN_ES) == [1, 2, 3, 4]
+
+    # A takes the forced ES, B (1,4)->(0,3) leaves west, C and D go straight
+    assert legal(regions, state, 1, 4, WEST, (4, 4)) == {SOUTH}
+    assert legal(regions, state, 1, 4, LOCAL, (0, 3)) == {WEST}
+    assert legal(regions, state, 1, 3, LOCAL, (0, 4)) == {WEST, NORTH}
+    assert legal(regions, state, 0, 3, LOCAL, (1, 4)) == {NORTH}
+    check(regions)
+    failed = br.prove(regions.mesh, at(regions.mesh, (2, 4)), paper=["sw-open"])
+    print(f"case S1 with SW left open: {failed.failure}")
+    assert not failed.ok and "cycle" in failed.failure
+
+
+def test_finding_one_pattern():
+    # 8x8, one fault at (4,3): M (3,0), m (5,7)
+    mesh = bm.Mesh(8, 8)
+    started = time.monotonic()
+    proof = br.prove(mesh, at(mesh, (4, 3)))
+    print(f"finding 1 pattern: {proof.states} bead states in {time.monotonic() - started:.1f} s")
+    assert proof.ok, proof.failure
+    failed = br.prove(mesh, at(mesh, (4, 3)), paper=["ne-nw"])
+    print(f"finding 1 pattern with NW open above the SE corner: {failed.failure}")
+    assert not failed.ok and "cycle" in failed.failure
+
+
+# Smallest 5x5 witness of each departure from the paper, and its failure kind
+DEPARTURES = [
+    ("sw-open", [(2, 0)], "cycle"),
+    ("ne-nw", [(1, 1)], "cycle"),
+    ("m-west", [(1, 1), (3, 3)], "livelock"),
+    ("all-eastbound", [(1, 1), (3, 3)], "cycle"),
+    ("divert-at-ref", [(0, 0), (2, 2)], "180-degree turn"),
+    ("fb4-open", [(0, 2)], "cycle"),
+    ("lbdr-blind", [(1, 1)], "dead end"),
+]
+
+
+@pytest.mark.parametrize("rule,faults,kind", DEPARTURES, ids=[rule for rule, _, _ in DEPARTURES])
+def test_departure_witness(rule, faults, kind):
+    mesh = bm.Mesh(5, 5)
+    assert br.prove(mesh, at(mesh, *faults)).ok
+    failed = br.prove(mesh, at(mesh, *faults), paper=[rule])
+    print(f"{rule}: {failed.failure}")
+    assert not failed.ok and kind in failed.failure
+
+
+def test_west_edge_corners_stop_through_traffic():
+    # FB-4 at (0,4) between FB-5s at (1,1) and (1,7) in its east column
+    mesh = bm.Mesh(4, 9)
+    faults = at(mesh, (1, 1), (0, 4), (1, 7))
+    assert br.prove(mesh, faults).ok
+    failed = br.prove(mesh, faults, paper=["fb4-through"])
+    print(f"fb4-through: {failed.failure}")
+    assert not failed.ok and "cycle" in failed.failure
+
+
+@pytest.mark.xfail(reason="FB-4 with regions above and below its east column, open", strict=True)
+def test_west_edge_shadow_ring():
+    # Forced turns of the regions above and below close a ring through the FB-4
+    mesh = bm.Mesh(6, 10)
+    faults = at(mesh, (3, 0), (0, 5), (2, 5), (4, 5), (4, 8))
+    regions = br.RegionMap(br.form(mesh, faults))
+    ok, witness = bm.check_deadlock_free(mesh, regions.enabled, regions.route_fn(regions.initial_beads()))
+    print(f"west edge shadow: {witness}")
+    assert ok
+
+
+# ---------------------------------------------------------------------------
+# Proofs
+# ---------------------------------------------------------------------------
+
+
+def check(regions, random_count=3):
+    proof = br.prove(regions.mesh, sorted(regions.formation.faulty), region_map=regions, random_count=random_count)
+    assert proof.ok, proof.failure
+    return proof
+
+
+def prove_exhaustive(max_faults):
+    mesh = bm.Mesh(5, 5)
+    started = time.monotonic()
+    patterns = br.distinct_patterns(mesh, max_faults)
+    print(f"5x5 up to {max_faults} faults: {len(patterns)} distinct patterns")
+    results = br.prove_many(mesh, patterns)
+    failures = [proof for proof in results if not proof.ok]
+    states = sum(proof.states for proof in results)
+    records = max(proof.records for proof in results)
+    print(f"5x5 up to {max_faults} faults: {states} bead states, {records} records per node, {time.monotonic() - started:.1f} s")
+    assert not failures, f"{[mesh.name(node) for node in failures[0].faults]}: {failures[0].failure}"
+    assert records <= REGION_RECORDS
+
+
+def test_exhaustive_5x5_up_to_two_faults():
+    prove_exhaustive(2)
+
+
+@pytest.mark.exhaustive
+def test_exhaustive_5x5_up_to_three_faults(request):
+    run_full(request)
+    prove_exhaustive(3)
+
+
+def prove_harvest(random_count, full):
+    mesh = bm.Mesh(12, 8)
+    for name in br.HARVEST_NAMES:
+        started = time.monotonic()
+        faults = br.harvest_pattern(name, mesh)
+        regions = br.RegionMap(br.form(mesh, faults))
+        if full:
+            proof = br.prove(mesh, faults, random_count=random_count, seed_name=name, region_map=regions)
+        else:
+            proof = br.Proof(faults)
+            for state_name, state in br.bead_states(regions, None, 0):
+                if state_name.startswith("col"):
+                    continue
+                route = regions.route_fn(state)
+                for checker in (bm.check_reachable, bm.check_deadlock_free):
+                    ok, witness = checker(mesh, regions.enabled, route)
+                    if not ok:
+                        proof.failure = f"{state_name}: {witness}"
+                proof.states += 1
+        enabled = len(regions.enabled)
+        print(
+            f"{name}: {enabled} enabled, bisection {bm.bisection_bound(mesh, regions.enabled):.3f}, "
+            f"{proof.states} bead states, {time.monotonic() - started:.1f} s"
+        )
+        assert proof.ok, f"{name}: {proof.failure}"
+        assert max(len(found) for found in regions.records.values()) <= REGION_RECORDS
+
+
+def test_harvest_patterns_12x8():
+    prove_harvest(0, full=False)
+
+
+@pytest.mark.exhaustive
+def test_harvest_patterns_12x8_every_bead(request):
+    run_full(request)
+    prove_harvest(8, full=True)
