@@ -15,6 +15,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SIM = os.path.join(ROOT, "tools", "sim.sh")
 MODEL = os.path.join(ROOT, "dv", "model", "gen_tables.py")
+REGION_MODEL = os.path.join(ROOT, "dv", "model", "gen_region_tables.py")
+REGION_TOPS = ("tb_region",)
 RTL_LIST = "rtl/bk_noc.f"
 DEFAULT_FILES = ["dv/tb/tb_noc.f"]
 DEFAULT_TOP = "tb_noc"
@@ -33,6 +35,7 @@ class Test:
         self.timeout = None
         self.random_init = False
         self.known_issue = None
+        self.pattern = None
         self.seed = seed_of(name)
 
     @property
@@ -46,6 +49,14 @@ class Test:
     def size(self):
         return (int(self.params.get("COLS", DEFAULT_SIZE[0])),
                 int(self.params.get("ROWS", DEFAULT_SIZE[1])))
+
+    @property
+    def table_key(self):
+        return self.size + (self.pattern,)
+
+    @property
+    def needs_regions(self):
+        return self.top in REGION_TOPS or self.pattern is not None
 
 
 def seed_of(name):
@@ -80,6 +91,9 @@ def parse_list(path):
                     test.timeout = float(value)
                 elif key == "known-issue" and value:
                     test.known_issue = value
+                elif key == "pattern" and value:
+                    test.pattern = value
+                    test.plusargs.append(f"+PATTERN={value}")
                 elif key.isupper() and value:
                     test.params[key] = value
                 else:
@@ -92,29 +106,42 @@ def parse_list(path):
     return tests
 
 
-def generate_tables(sizes, build):
-    """Run the reference model once per mesh size; return the table path of each."""
-    tables = {}
-    for cols, rows in sorted(sizes):
-        out = os.path.join(build, "tables", f"{cols}x{rows}")
-        command = [sys.executable, MODEL, "--cols", str(cols), "--rows", str(rows), "--out", out]
-        print(f"model tables for {cols}x{rows}: {' '.join(command)}", flush=True)
+def generate_tables(keys, build, script=MODEL, folder="tables", product="legal.hex", jobs=1):
+    """Run a model generator once per mesh size and fault pattern; return the path of its
+    product for each (cols, rows) or (cols, rows, pattern) key."""
+
+    def generate(key):
+        cols, rows = key[:2]
+        pattern = key[2] if len(key) > 2 else None
+        label = f"{cols}x{rows}" + (f"-{pattern}" if pattern else "")
+        out = os.path.join(build, folder, label)
+        command = [sys.executable, script, "--cols", str(cols), "--rows", str(rows), "--out", out]
+        if pattern:
+            command += ["--pattern", pattern]
         try:
             result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=600)
         except (OSError, subprocess.TimeoutExpired) as error:
-            print(f"  model failed: {error}", flush=True)
-            continue
-        path = os.path.join(out, "legal.hex")
-        if result.returncode != 0 or not os.path.isfile(path):
-            print(f"  model failed with exit status {result.returncode}", flush=True)
-            for line in (result.stdout + result.stderr).splitlines()[-10:]:
-                print(f"  {line}", flush=True)
-            continue
-        tables[(cols, rows)] = path
+            return key, None, [f"model {folder} for {label}: {' '.join(command)}",
+                               f"  model failed: {error}"]
+        lines = [f"model {folder} for {label}: {' '.join(command)}"]
+        path = os.path.join(out, product)
+        if result.returncode != 0 or not os.path.exists(path):
+            lines.append(f"  model failed with exit status {result.returncode}")
+            lines += [f"  {line}" for line in (result.stdout + result.stderr).splitlines()[-10:]]
+            return key, None, lines
+        return key, path, lines
+
+    # Run the generators side by side and print each one's lines together
+    tables = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for key, path, lines in pool.map(generate, sorted(keys, key=str)):
+            print("\n".join(lines), flush=True)
+            if path:
+                tables[key] = path
     return tables
 
 
-def command_of(test, build_dir, table):
+def command_of(test, build_dir, table, regions=None):
     command = [SIM, "--build", build_dir, "--top", test.top, "--seed", str(test.seed)]
     if test.random_init:
         command += ["--random-init", "bk_noc"]
@@ -126,10 +153,12 @@ def command_of(test, build_dir, table):
     command += test.plusargs
     if table:
         command.append(f"+LEGAL={table}")
+    if regions:
+        command.append(f"+REGIONS={os.path.dirname(regions)}")
     return command
 
 
-def run_test(test, build, table, default_timeout):
+def run_test(test, build, table, regions, default_timeout):
     """Run one test; return (outcome, reason, seconds, log path).
 
     The outcome is "pass", "fail" for a test that ran and failed, or "broken" for a missing
@@ -139,7 +168,7 @@ def run_test(test, build, table, default_timeout):
     build_dir = os.path.join(build, test.name)
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "sim.log")
-    command = command_of(test, build_dir, table)
+    command = command_of(test, build_dir, table, regions)
     timeout = test.timeout or default_timeout
     started = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -216,14 +245,17 @@ def main(argv=None):
         if not os.path.isfile(os.path.join(ROOT, test.files[0])):
             print(f"run_tests: {test.name}: missing file list {test.files[0]}")
 
-    tables = generate_tables({test.size for test in tests}, build)
+    tables = generate_tables({test.table_key for test in tests}, build, jobs=args.jobs)
+    regions = generate_tables({test.size for test in tests if test.needs_regions}, build,
+                              REGION_MODEL, "regions", "summary.hex", args.jobs)
 
     results = {}
     done = [0]
     lock = threading.Lock()
 
     def job(test):
-        outcome = run_test(test, build, tables.get(test.size), args.timeout)
+        outcome = run_test(test, build, tables.get(test.table_key), regions.get(test.size),
+                           args.timeout)
         with lock:
             done[0] += 1
             result, reason, seconds, log_path = outcome

@@ -665,3 +665,86 @@ def test_gen_tables_rejects_bad_size(tmp_path):
         capture_output=True, text=True, check=False,
     )
     assert result.returncode == 2 and "cols=17" in result.stderr
+
+
+def run_gen_tables(out, *options):
+    result = subprocess.run(
+        [sys.executable, os.path.join(HERE, "gen_tables.py"), *options, "--out", str(out)],
+        capture_output=True, text=True, check=False,
+    )
+    print(result.stdout)
+    return result
+
+
+def read_hex(path):
+    return [int(line, 16) for line in path.read_text().splitlines()]
+
+
+def test_region_tables_finding1(tmp_path):
+    import bk_regions
+    import gen_region_tables
+
+    out = tmp_path / "finding1"
+    result = run_gen_tables(out, "--cols", "8", "--rows", "8", "--pattern", "finding1")
+    assert result.returncode == 0, result.stderr
+    mesh = m.Mesh(8, 8)
+    pattern = gen_region_tables.Pattern("finding1", mesh, gen_region_tables.pattern_feeds(mesh, "finding1"))
+    region_map = pattern.region_map
+    slots = gen_tables.region_records()
+
+    # Compare the legal sets with the region model at the initial beads
+    legal = read_hex(out / "legal.hex")
+    assert legal == region_map.legal_table(region_map.initial_beads())
+
+    # Check two records worked by hand: the north-west corner on the extension to M (3,0),
+    # and the south-east corner on the extension to m (5,7)
+    records = read_hex(out / "records.hex")
+    assert len(records) == mesh.tiles * slots
+    north_west = records[node(mesh, 3, 4) * slots:(node(mesh, 3, 4) + 1) * slots]
+    south_east = records[node(mesh, 5, 2) * slots:(node(mesh, 5, 2) + 1) * slots]
+    assert north_west == [0x54D0D1A0] + [0] * (slots - 1)
+    assert south_east == [0x54D0D1D7] + [0] * (slots - 1)
+    assert records[node(mesh, 0, 0) * slots] == 0
+
+    # Check the masks of the west column above M and below the region top, and the disabled tile
+    statuses = read_hex(out / "masks.hex")
+    assert statuses[node(mesh, 4, 3)] == 0
+    assert statuses[node(mesh, 3, 5)] & 0x1F == 0x10 | 1 << TURN_ES
+    assert statuses[node(mesh, 3, 1)] & 0x1F == 0x10 | 1 << TURN_ES | 1 << TURN_SW
+
+    # Forced and only ports carry the forced bit, LBDR candidates never do
+    routes = read_hex(out / "route.hex")
+    forced_entries = 0
+    for node_index in region_map.enabled:
+        for in_port in m.PORTS:
+            for dst in region_map.enabled:
+                exclusive, forced, kept = region_map.static_entry(node_index, in_port, dst)
+                word = routes[m.entry_index(mesh, node_index, in_port, dst)]
+                unconditional = exclusive if exclusive is not None else forced
+                assert word >> gen_tables.ROUTE_FORCED & 0x1F == m.mask_of(unconditional)
+                assert word >> gen_tables.ROUTE_CAND & 0x1F == m.mask_of(unconditional | {c.port for c in kept})
+                forced_entries += bool(unconditional) and node_index != dst
+    assert forced_entries > 0
+
+    # Check the label and the size words
+    words = read_hex(out / "region.hex")
+    assert words[:3] == [8, 8, slots]
+    assert words[3].to_bytes(gen_tables.LABEL_CHARS, "big").lstrip(b"\0") == b"finding1"
+    assert bk_regions.form(mesh, pattern.formation.faulty).disabled == pattern.formation.disabled
+
+
+def test_region_fault_list_matches_pattern(tmp_path):
+    assert run_gen_tables(tmp_path / "named", "--cols", "5", "--rows", "5", "--pattern", "review-s1").returncode == 0
+    assert run_gen_tables(tmp_path / "listed", "--cols", "5", "--rows", "5", "--faults", "2,4").returncode == 0
+    for name in ("legal.hex", "route.hex", "node.hex", "records.hex", "masks.hex"):
+        assert (tmp_path / "named" / name).read_text() == (tmp_path / "listed" / name).read_text(), name
+
+
+def test_region_tables_reject_bad_patterns(tmp_path):
+    for options, message in (
+        (("--pattern", "harvest-9"), "no pattern harvest-9"),
+        (("--faults", "5,1"), "outside the 5x5 mesh"),
+        (("--faults", "1;2"), "cannot read fault"),
+    ):
+        result = run_gen_tables(tmp_path, "--cols", "5", "--rows", "5", *options)
+        assert result.returncode == 2 and message in result.stderr, result.stderr

@@ -1,1 +1,2 @@
+../tb/tb_pattern_pkg.sv
 tb_perf.sv

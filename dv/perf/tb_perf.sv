@@ -2,6 +2,7 @@
 
 module tb_perf
   import bk_pkg::*;
+  import tb_pattern_pkg::fault_pattern_t;
 #(
   parameter int unsigned COLS       = 8,
   parameter int unsigned ROWS       = 2,
@@ -14,6 +15,7 @@ module tb_perf
   localparam int unsigned MAX_HOPS = (COLS - 1) + (ROWS - 1);
   localparam longint unsigned HEAD_OFFSET = 5;
   localparam longint unsigned HOP_CYCLES = 3;
+  localparam longint unsigned STUCK_CYCLES = 1000;
 
   typedef struct packed {
     logic [31:0] id;
@@ -45,6 +47,8 @@ module tb_perf
   logic      [TILES-1:0]             ej_tlast;
   logic      [TILES-1:0]             err_valid;
   err_resp_t [TILES-1:0]             err_data;
+  logic      [TILES-1:0]             harvest;
+  logic      [TILES-1:0]             retire_req;
   logic      [TILES-1:0]             retire_ack;
   logic      [APB_DATA_W-1:0]        prdata;
   logic                              pready;
@@ -69,8 +73,8 @@ module tb_perf
     .err_valid_o (err_valid),
     .err_ready_i ({TILES{1'b1}}),
     .err_data_o  (err_data),
-    .harvest_i   ('0),
-    .retire_req_i('0),
+    .harvest_i   (harvest),
+    .retire_req_i(retire_req),
     .retire_ack_o(retire_ack),
     .paddr_i     ('0),
     .psel_i      (1'b0),
@@ -87,6 +91,10 @@ module tb_perf
   // Test state
   string test_name;
   string perf_kind;
+  string pattern_name;
+  fault_pattern_t pattern;
+  logic [TILES-1:0] enabled;
+  int unsigned enabled_list[$];
   int unsigned errors;
   longint unsigned watchdog;
 
@@ -112,6 +120,7 @@ module tb_perf
   longint unsigned injected_in_window;
   longint unsigned delivered_packets;
   longint unsigned last_latency;
+  longint unsigned last_eject;
   longint unsigned last_span;
 
   bit line_source_open;
@@ -166,10 +175,10 @@ module tb_perf
     return packet;
   endfunction
 
+  // Draw an enabled destination other than the source
   function automatic int unsigned random_destination(int unsigned src);
     int unsigned dst;
-    dst = $urandom_range(TILES - 2, 0);
-    if (dst >= src) dst++;
+    do dst = enabled_list[$urandom_range(enabled_list.size() - 1, 0)]; while (dst == src);
     return dst;
   endfunction
 
@@ -245,6 +254,7 @@ module tb_perf
     longint unsigned latency;
 
     if (cycle >= window_start && cycle < window_end) ejected_in_window++;
+    last_eject = cycle;
     beat = sink_beat[t];
 
     // Look up the packet at its head
@@ -315,6 +325,17 @@ module tb_perf
     for (longint unsigned i = 0; i < count; i++) @(posedge clk);
   endtask
 
+  // Wait one cycle of saturated traffic, which must keep ejecting flits
+  task automatic wait_moving();
+    @(posedge clk);
+    if (cycle > last_eject + STUCK_CYCLES) begin
+      $error("cycle %0d: no flit ejected for %0d cycles under saturated traffic", cycle,
+             STUCK_CYCLES);
+      errors++;
+      finish_test();
+    end
+  endtask
+
   // A packet that is not delivered within the limit ends the test, which keeps hangs short
   task automatic wait_drained(longint unsigned idle_cycles, longint unsigned limit);
     longint unsigned deadline;
@@ -334,6 +355,35 @@ module tb_perf
   function automatic string fixed3(real value);
     return $sformatf("%0.3f", value);
   endfunction
+
+  function automatic string bound_text(real value);
+    return value < 0.0 ? "n/a" : fixed3(value);
+  endfunction
+
+  // Hold the faults of a model pattern through reset and keep traffic among its enabled tiles
+  task automatic load_pattern();
+    string folder;
+    string problem;
+    if (!$value$plusargs("REGIONS=%s", folder)) begin
+      $error("pattern %s needs the region tables (+REGIONS)", pattern_name);
+      errors++;
+      return;
+    end
+    problem = tb_pattern_pkg::load(folder, pattern_name, COLS, ROWS, pattern);
+    if (problem != "") begin
+      $error("%s", problem);
+      errors++;
+      return;
+    end
+    for (int t = 0; t < TILES; t++) begin
+      harvest[t] = pattern.harvest[t];
+      retire_req[t] = pattern.retire[t];
+      enabled[t] = pattern.enabled[t];
+    end
+    $display("%s: pattern %s, %0d of %0d tiles enabled", test_name, pattern_name,
+             pattern.enabled_count, TILES);
+    tb_pattern_pkg::print_map(pattern);
+  endtask
 
   task automatic report(string name, real value, string unit, real target, bit met);
     string verdict;
@@ -503,32 +553,41 @@ module tb_perf
     end
   endtask
 
-  // Uniform random traffic at saturation
-  task automatic run_saturation();
+  // Uniform random traffic at saturation among the enabled tiles
+  task automatic run_saturation(string figure, real target);
     longint unsigned warmup;
     longint unsigned window;
     real throughput;
     real injected_rate;
-    real target;
+    int unsigned sources;
 
     warmup = 2000;
     window = 10000;
-    target = 0.30;
+    sources = enabled_list.size();
     void'($value$plusargs("WARMUP=%d", warmup));
     void'($value$plusargs("WINDOW=%d", window));
     $display("saturation: %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, uniform random 4-flit packets",
              COLS, ROWS, FLIT_W, FIFO_DEPTH);
+    if (pattern_name != "") begin
+      $display("saturation: pattern %s, %0d of %0d tiles enabled", pattern_name, sources, TILES);
+    end
+    if (sources < 2) begin
+      $error("%0d enabled tiles, no traffic possible", sources);
+      errors++;
+      return;
+    end
 
-    // Offer at every source
-    for (int t = 0; t < TILES; t++) saturate[t] = 1'b1;
-    while (cycle < 64 || inj_tready == '0) @(posedge clk);
-    wait_cycles(warmup);
-    window_start = cycle + 1;
+    // Offer at every enabled source
+    for (int t = 0; t < TILES; t++) saturate[t] = enabled[t];
+    while (cycle < 64 || (inj_tready & enabled) == '0) @(posedge clk);
+    last_eject = cycle;
+    window_start = cycle + warmup + 1;
     window_end = window_start + window;
     $display("saturation: warm-up %0d cycles, measuring cycles %0d to %0d", warmup,
              window_start, window_end - 1);
+    while (cycle < window_start) wait_moving();
     for (int quarter = 1; quarter <= 4; quarter++) begin
-      while (cycle < window_start + window * quarter / 4) @(posedge clk);
+      while (cycle < window_start + window * quarter / 4) wait_moving();
       $display("saturation: cycle %0d, %0d flits ejected so far in the window", cycle,
                ejected_in_window);
     end
@@ -536,15 +595,19 @@ module tb_perf
 
     // Stop the sources and drain
     for (int t = 0; t < TILES; t++) saturate[t] = 1'b0;
-    throughput = real'(ejected_in_window) / real'(window) / real'(TILES);
-    injected_rate = real'(injected_in_window) / real'(window) / real'(TILES);
+    throughput = real'(ejected_in_window) / real'(window) / real'(sources);
+    injected_rate = real'(injected_in_window) / real'(window) / real'(sources);
     $display("saturation: %0d flits ejected and %0d accepted in %0d cycles at %0d tiles",
-             ejected_in_window, injected_in_window, window, TILES);
-    report("saturation_throughput", throughput, "flit/node/cycle", target, throughput >= target);
+             ejected_in_window, injected_in_window, window, sources);
+    report(figure, throughput, "flit/node/cycle", target, throughput >= target);
     $display("saturation: accepted injection %s flit/node/cycle, window %0d cycles after %0d warm-up",
              fixed3(injected_rate), window, warmup);
+    if (pattern_name != "") begin
+      $display("MODEL %s enabled %0d bisection %s channel_load %s", pattern_name, sources,
+               bound_text(pattern.bisection), bound_text(pattern.channel_load));
+    end
     if (throughput < target) begin
-      $error("saturation throughput %s flit/node/cycle is below %s", fixed3(throughput),
+      $error("%s %s flit/node/cycle is below %s", figure, fixed3(throughput),
              fixed3(target));
       errors++;
     end
@@ -578,17 +641,27 @@ module tb_perf
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "perf";
     if (!$value$plusargs("PERF=%s", perf_kind)) perf_kind = test_name;
+    if (!$value$plusargs("PATTERN=%s", pattern_name)) pattern_name = "";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     $display("%s: %s on %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, watchdog %0d cycles", test_name,
              perf_kind, COLS, ROWS, FLIT_W, FIFO_DEPTH, watchdog);
+
+    // Take the boot faults, every tile enabled without a pattern
+    harvest = '0;
+    retire_req = '0;
+    enabled = '1;
+    if (pattern_name != "") load_pattern();
+    for (int t = 0; t < TILES; t++) begin
+      if (enabled[t]) enabled_list.push_back(t);
+    end
 
     // Reset the block and the tiles together
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Wait for every ingress to open at the end of boot
-    while (inj_tready != '1) begin
+    // Wait for every enabled ingress to open at the end of boot
+    while ((inj_tready & enabled) != enabled) begin
       @(posedge clk);
       if (cycle > boot_limit) begin
         $error("boot not done %0d cycles after reset", boot_limit);
@@ -602,7 +675,8 @@ module tb_perf
       "line_rate": run_line_rate();
       "zero_load_latency": run_zero_load(4);
       "long_packet": run_zero_load(16);
-      "saturation": run_saturation();
+      "saturation": run_saturation("saturation_throughput", 0.30);
+      "harvest": run_saturation($sformatf("harvest_throughput_%s", pattern_name), 0.20);
       default: begin
         $error("unknown performance test %s", perf_kind);
         errors++;

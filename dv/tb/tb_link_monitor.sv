@@ -104,6 +104,10 @@ module tb_link_monitor
       end
       in_port = TO_LOCAL;
     end
+    if (in_port != TO_LOCAL && out_port == in_port) begin
+      env.fail($sformatf("packet %0d at router %0d turned back through %s", id, node,
+                         port_name(out_port)));
+    end
 
     if (env.check_grants && int'(head.dst.x) < COLS && int'(head.dst.y) < ROWS) begin
       mask = legal[(node*NUM_PORTS+in_port)*TILES+dst];
@@ -159,7 +163,7 @@ module tb_link_monitor
             if (next == TILES) begin
               env.fail($sformatf("router %0d sent a flit off the mesh toward %s", tile,
                                  port_name(dir)));
-            end else if (env.src_disabled[tile] || env.src_disabled[next]) begin
+            end else if (env.tile_disabled[tile] || env.tile_disabled[next]) begin
               env.fail($sformatf("flit on the link from router %0d to disabled router %0d",
                                  tile, next));
             end
@@ -175,8 +179,9 @@ module tb_link_monitor
               if (int'(head.dst.x) >= COLS || int'(head.dst.y) >= ROWS) begin
                 env.fail($sformatf("head for (%0d,%0d) outside the mesh on link %0d %s",
                                    head.dst.x, head.dst.y, tile, port_name(dir)));
-              end else if (next != TILES && distance(next, worm_dst[tile][dir]) >=
-                                            distance(tile, worm_dst[tile][dir])) begin
+              end else if (!env.route_around && next != TILES &&
+                           distance(next, worm_dst[tile][dir]) >=
+                           distance(tile, worm_dst[tile][dir])) begin
                 env.fail($sformatf("head for tile %0d on link %0d %s is not minimal",
                                    worm_dst[tile][dir], tile, port_name(dir)));
               end

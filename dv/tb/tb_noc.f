@@ -1,4 +1,5 @@
 tb_noc_pkg.sv
+tb_pattern_pkg.sv
 tb_tile.sv
 tb_apb.sv
 tb_link_monitor.sv

@@ -3,6 +3,7 @@
 module tb_noc
   import bk_pkg::*;
   import tb_noc_pkg::*;
+  import tb_pattern_pkg::fault_pattern_t;
 #(
   parameter int unsigned COLS       = 4,
   parameter int unsigned ROWS       = 4,
@@ -60,6 +61,8 @@ module tb_noc
   logic                    pslverr;
 
   string           test_name;
+  string           pattern_name;
+  fault_pattern_t  pattern;
   longint unsigned watchdog;
   int unsigned     stall_limit;
   longint unsigned release_cycle;
@@ -310,6 +313,31 @@ module tb_noc
     wait_boot();
   endtask
 
+  // Hold the faults of a model pattern through reset and expect its disabled tiles
+  task automatic load_pattern();
+    string folder;
+    string problem;
+    if (!$value$plusargs("REGIONS=%s", folder)) begin
+      env.fail($sformatf("pattern %s needs the region tables (+REGIONS)", pattern_name));
+      return;
+    end
+    problem = tb_pattern_pkg::load(folder, pattern_name, COLS, ROWS, pattern);
+    if (problem != "") begin
+      env.fail(problem);
+      return;
+    end
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      harvest[tile] = pattern.harvest[tile];
+      retire_req[tile] = pattern.retire[tile];
+      ack_expected[tile] = pattern.retire[tile];
+      env.tile_disabled[tile] = !pattern.enabled[tile];
+    end
+    env.route_around = 1'b1;
+    $display("pattern %s: %0d of %0d tiles enabled, fuses 0x%0h, retire requests 0x%0h",
+             pattern_name, pattern.enabled_count, TILES, harvest, retire_req);
+    tb_pattern_pkg::print_map(pattern);
+  endtask
+
   // Run until every packet and error response is accounted for
   task automatic drain(string phase);
     int unsigned     progress;
@@ -477,6 +505,29 @@ module tb_noc
     drain("mismatches with gaps");
   endtask
 
+  // Send length mismatches while every error channel is held full
+  task automatic test_tlast_stall();
+    int unsigned cases[][2] = '{'{4, 2}, '{16, 3}, '{8, 2}, '{4, 9}, '{2, 1}, '{16, 20}};
+    env.random_knobs(0, 0);
+    for (int unsigned src = 0; src < TILES; src++) begin
+      env.err_ready_pct[src] = 0;
+      void'(env.send(src, COLS, 0, 1));
+      foreach (cases[index]) begin
+        int unsigned dst = env.pick_destination(src);
+        void'(env.send(src, dst % COLS, dst / COLS, cases[index][0], cases[index][1]));
+      end
+    end
+    repeat (400) @(posedge clk);
+    $display("cycle %0d: releasing the error channels with %0d responses waiting", env.cycle,
+             $countones(err_valid));
+    for (int unsigned src = 0; src < TILES; src++) env.err_ready_pct[src] = 40;
+    drain("mismatches behind a full error channel");
+    if (env.delivered_count != 6 * TILES || env.err_count != 7 * TILES) begin
+      env.fail($sformatf("%0d delivered and %0d error responses, expected %0d and %0d",
+                         env.delivered_count, env.err_count, 6 * TILES, 7 * TILES));
+    end
+  endtask
+
   // Reset in traffic, then access and offer a beat in the first cycle after it
   task automatic reset_in_traffic();
     logic [31:0] scratch;
@@ -594,6 +645,123 @@ module tb_noc
     if (u_apb.accesses < 200) env.fail("too few APB accesses ran");
   endtask
 
+  // Run every pair of a fault pattern, disabled tiles included
+  task automatic test_region_pairs();
+    int unsigned lengths[3] = '{1, 4, 16};
+    int unsigned delivered = 0;
+    int unsigned refused = 0;
+    foreach (lengths[index]) begin
+      for (int unsigned src = 0; src < TILES; src++) begin
+        for (int unsigned dst = 0; dst < TILES; dst++) begin
+          void'(env.send_to(src, dst, lengths[index]));
+          if (env.tile_disabled[src] || env.tile_disabled[dst]) refused++;
+          else delivered++;
+        end
+      end
+    end
+    env.shuffle_sources();
+    drain("region pairs");
+    if (env.delivered_count != delivered || env.refused_count != refused ||
+        env.err_count != refused) begin
+      env.fail($sformatf("%0d delivered, %0d refused, %0d error responses, expected %0d, %0d, %0d",
+                         env.delivered_count, env.refused_count, env.err_count, delivered,
+                         refused, refused));
+    end
+  endtask
+
+  // Send random traffic around the regions, some of it from or to disabled tiles
+  task automatic test_region_random(int unsigned default_count);
+    int unsigned count = default_count;
+    void'($value$plusargs("PACKETS=%d", count));
+    env.random_knobs(1, 1);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src;
+      if (env.chance(8)) begin
+        src = $urandom_range(TILES - 1, 0);
+        void'(env.send_to(src, $urandom_range(TILES - 1, 0), $urandom_range(PACKET_MAX_LEN, 1)));
+      end else if (env.chance(3)) begin
+        env.send_bad(env.pick_source());
+      end else begin
+        src = env.pick_source();
+        void'(env.send_to(src, env.pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1), 1));
+      end
+    end
+    drain("random traffic around regions");
+    if (env.delivered_count + env.refused_count != count) begin
+      env.fail($sformatf("%0d delivered and %0d refused of %0d packets", env.delivered_count,
+                         env.refused_count, count));
+    end
+  endtask
+
+  // Split text at every separator
+  function automatic void split(string text, byte separator, ref string parts[$]);
+    int start = 0;
+    for (int index = 0; index <= text.len(); index++) begin
+      if (index == text.len() || text[index] == separator) begin
+        if (index > start) parts.push_back(text.substr(start, index - 1));
+        start = index + 1;
+      end
+    end
+  endfunction
+
+  // Start fixed flows together and repeat them, so a ring of waits shows up as a stall
+  task automatic test_flows();
+    string       flow_text;
+    string       length_text;
+    string       flows[$];
+    string       lengths[$];
+    int unsigned sources[$];
+    int unsigned targets[$];
+    int unsigned repeats = 40;
+    int unsigned total = 0;
+    if (!$value$plusargs("FLOWS=%s", flow_text)) begin
+      env.fail("no flows given (+FLOWS=SX,SY>DX,DY;...)");
+      return;
+    end
+    if (!$value$plusargs("FLOW_LEN=%s", length_text)) length_text = "8";
+    void'($value$plusargs("FLOW_REPEAT=%d", repeats));
+    split(flow_text, ";", flows);
+    split(length_text, ",", lengths);
+
+    // Read the flows
+    foreach (flows[index]) begin
+      int unsigned src_x;
+      int unsigned src_y;
+      int unsigned dst_x;
+      int unsigned dst_y;
+      if ($sscanf(flows[index], "%d,%d>%d,%d", src_x, src_y, dst_x, dst_y) != 4 ||
+          src_x >= COLS || src_y >= ROWS || dst_x >= COLS || dst_y >= ROWS) begin
+        env.fail($sformatf("cannot read flow '%s'", flows[index]));
+        return;
+      end
+      sources.push_back(src_y * COLS + src_x);
+      targets.push_back(dst_y * COLS + dst_x);
+      if (env.tile_disabled[sources[$]] || env.tile_disabled[targets[$]]) begin
+        env.fail($sformatf("flow %s starts or ends at a disabled tile", flows[index]));
+      end
+      $display("flow %0d: (%0d,%0d) to (%0d,%0d)", index, src_x, src_y, dst_x, dst_y);
+    end
+    if (flows.size() == 0 || lengths.size() == 0) begin
+      env.fail($sformatf("no flows in '%s' or no lengths in '%s'", flow_text, length_text));
+      return;
+    end
+
+    // Queue every repeat at once, so all sources start in one cycle and send gapless
+    for (int unsigned round = 0; round < repeats; round++) begin
+      int unsigned len = lengths[round % lengths.size()].atoi();
+      foreach (sources[index]) begin
+        void'(env.send_to(sources[index], targets[index], len));
+        total++;
+      end
+    end
+    $display("cycle %0d: %0d flows, %0d rounds, lengths %s, stall limit %0d cycles", env.cycle,
+             flows.size(), repeats, length_text, stall_limit);
+    drain("flows");
+    if (env.delivered_count != total) begin
+      env.fail($sformatf("%0d packets delivered, expected %0d", env.delivered_count, total));
+    end
+  endtask
+
   // Disable one corner tile at boot, by fuse or by a held retire request
   task automatic test_disabled_tile(bit by_request, int unsigned count);
     int unsigned corner = $urandom_range(3, 0);
@@ -607,7 +775,7 @@ module tb_noc
     harvest[disabled] = !by_request;
     retire_req[disabled] = by_request;
     ack_expected[disabled] = by_request;
-    env.src_disabled[disabled] = 1'b1;
+    env.tile_disabled[disabled] = 1'b1;
     repeat (3) @(posedge clk);
     release_reset();
     wait_boot();
@@ -644,10 +812,12 @@ module tb_noc
     watchdog = 400000;
     stall_limit = 20000;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all_pairs";
+    if (!$value$plusargs("PATTERN=%s", pattern_name)) pattern_name = "";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("STALL=%d", stall_limit));
     $display("test %s on %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, watchdog %0d cycles", test_name,
              COLS, ROWS, FLIT_W, FIFO_DEPTH, watchdog);
+    if (pattern_name != "") load_pattern();
 
     // Assert reset with a falling edge, so it acts before the first clock edge from any start
     #1;
@@ -664,8 +834,12 @@ module tb_noc
       "refusals":          test_refusals();
       "refusals_stall":    test_refusals_stall();
       "tlast_mismatch":    test_tlast_mismatch();
+      "tlast_stall":       test_tlast_stall();
       "reset_mid_traffic": test_reset_mid_traffic();
       "apb_global":        test_apb_global();
+      "region_pairs":      test_region_pairs();
+      "region_random":     test_region_random(1500);
+      "flows":             test_flows();
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
       default:             env.fail($sformatf("unknown test %s", test_name));

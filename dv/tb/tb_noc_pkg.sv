@@ -93,7 +93,8 @@ package tb_noc_pkg;
     int unsigned inner_gap_pct[MAX_TILES];
     int unsigned ej_ready_pct[MAX_TILES];
     int unsigned err_ready_pct[MAX_TILES];
-    bit          src_disabled[MAX_TILES];
+    bit          tile_disabled[MAX_TILES];
+    bit          route_around;
     bit          check_grants;
     bit          check_err_stall;
 
@@ -163,14 +164,15 @@ package tb_noc_pkg;
       return $urandom_range(99, 0) < percent;
     endfunction
 
-    // Keep disabled tiles out of a pair's bounding box
+    // Keep disabled tiles out of a pair's bounding box, unless the mesh routes around them
     function bit pair_usable(int unsigned src, int unsigned dst);
       int unsigned low_x  = (src % cols < dst % cols) ? src % cols : dst % cols;
       int unsigned high_x = (src % cols < dst % cols) ? dst % cols : src % cols;
       int unsigned low_y  = (src / cols < dst / cols) ? src / cols : dst / cols;
       int unsigned high_y = (src / cols < dst / cols) ? dst / cols : src / cols;
+      if (route_around) return !tile_disabled[src] && !tile_disabled[dst];
       for (int unsigned tile = 0; tile < tiles; tile++) begin
-        if (src_disabled[tile] && tile % cols >= low_x && tile % cols <= high_x &&
+        if (tile_disabled[tile] && tile % cols >= low_x && tile % cols <= high_x &&
             tile / cols >= low_y && tile / cols <= high_y) begin
           return 0;
         end
@@ -180,7 +182,7 @@ package tb_noc_pkg;
 
     function int unsigned pick_source();
       int unsigned tile;
-      do tile = $urandom_range(tiles - 1, 0); while (src_disabled[tile]);
+      do tile = $urandom_range(tiles - 1, 0); while (tile_disabled[tile]);
       return tile;
     endfunction
 
@@ -248,6 +250,12 @@ package tb_noc_pkg;
       end
     endfunction
 
+    function int unsigned enabled_tiles();
+      int unsigned count = 0;
+      for (int unsigned tile = 0; tile < tiles; tile++) count += !tile_disabled[tile];
+      return count;
+    endfunction
+
     function int unsigned queued_packets();
       int unsigned count = 0;
       for (int unsigned tile = 0; tile < tiles; tile++) count += source_queue[tile].size();
@@ -278,13 +286,15 @@ package tb_noc_pkg;
       bit         refused;
       response.head = packet.head;
       response.code = ERR_NONE;
-      if (src_disabled[tile]) begin
+      if (tile_disabled[tile]) begin
         response.code = ERR_SRC_DISABLED;
       end else if (int'(packet.head.len) < PACKET_MIN_LEN ||
                    int'(packet.head.len) > PACKET_MAX_LEN) begin
         response.code = ERR_LEN_INVALID;
       end else if (int'(packet.head.dst.x) >= cols || int'(packet.head.dst.y) >= rows) begin
         response.code = ERR_DST_OUTSIDE;
+      end else if (tile_disabled[tile_of(packet.head.dst)]) begin
+        response.code = ERR_DST_DISABLED;
       end
       refused = (response.code != ERR_NONE);
 

@@ -12,6 +12,9 @@ module tb_route;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned BEAD_BITS = NUM_TURNS + 2 * NUM_DIRS;
+  localparam int unsigned LABEL_CHARS = 32;
+  localparam int unsigned REGION_WORDS = 4;
+  localparam int unsigned REGION_W = 8 * LABEL_CHARS;
 
   typedef logic [NUM_PORTS-1:0] mask_t;
 
@@ -32,10 +35,22 @@ module tb_route;
     logic [NUM_DIRS-1:0]  conn;
   } node_t;
 
+  // One line of masks.hex: turn masks and the neighbor bits that never rise
+  typedef struct packed {
+    logic [NUM_DIRS-1:0]  dead_right;
+    logic [NUM_DIRS-1:0]  dead_left;
+    logic [2:0]           unused;
+    logic                 enabled;
+    logic [NUM_TURNS-1:0] mask;
+  } status_t;
+
   // Model tables
-  logic   [7:0] legal_mem [ENTRIES];
-  entry_t       route_mem [ENTRIES];
-  node_t        node_mem  [TILES];
+  logic        [7:0]               legal_mem  [ENTRIES];
+  entry_t                          route_mem  [ENTRIES];
+  node_t                           node_mem   [TILES];
+  region_rec_t                     record_mem [TILES*REGION_RECORDS];
+  status_t                         status_mem [TILES];
+  logic        [REGION_W-1:0]      region_mem [REGION_WORDS];
 
   // Design under test
   logic                                       clk;
@@ -43,6 +58,7 @@ module tb_route;
   coord_t                                     coord      [NUM_PORTS];
   logic        [NUM_DIRS-1:0]                 conn       [NUM_PORTS];
   region_rec_t [REGION_RECORDS-1:0]           records;
+  logic        [NUM_TURNS-1:0]                turn_mask;
   coord_t                                     wr_dst;
   route_t                                     wr_route   [NUM_PORTS];
   logic        [NUM_PORTS-1:0]                ra_valid;
@@ -55,8 +71,6 @@ module tb_route;
   logic        [NUM_PORTS-1:0]                grant;
   mask_t                                      req        [NUM_PORTS];
 
-  assign records = '0;
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dut
     bk_route #(
       .IN_PORT  (port_e'(port)),
@@ -67,6 +81,7 @@ module tb_route;
       .coord_i      (coord[port]),
       .conn_i       (conn[port]),
       .rec_i        (records),
+      .mask_i       (turn_mask),
       .wr_dst_i     (wr_dst),
       .wr_route_o   (wr_route[port]),
       .ra_valid_i   (ra_valid[port]),
@@ -99,6 +114,8 @@ module tb_route;
   int unsigned errors;
   int unsigned offers;
   string       test_name;
+  logic        region_mode;
+  string       pattern_label;
 
   // Coverage of the selection rules
   int unsigned cov_credit;
@@ -109,6 +126,9 @@ module tb_route;
   int unsigned cov_replace_neighbor;
   int unsigned cov_drop;
   int unsigned cov_grant;
+  int unsigned cov_forced;
+  int unsigned cov_forced_turn;
+  int unsigned cov_dead;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -152,7 +172,7 @@ module tb_route;
       if (item.route.need_left[dir] && !left[dir]) mask[dir] = 1'b0;
       if (item.route.need_right[dir] && !right[dir]) mask[dir] = 1'b0;
     end
-    return mask;
+    return mask | (item.route.cand & item.route.forced);
   endfunction
 
   // Pick by credit count, lowest port on a tie when tie_i is high
@@ -266,7 +286,7 @@ module tb_route;
     do begin
       node = $urandom_range(TILES - 1, 0);
       dst = $urandom_range(TILES - 1, 0);
-    end while (route_mem[index_of(node, port, dst)].route.cand == '0);
+    end while (route_mem[index_of(node, port, dst)].route.cand == '0 || !node_enabled(node) || !node_enabled(dst));
     entry[port] = route_mem[index_of(node, port, dst)];
     entry_node[port] = node;
     entry_dst[port] = dst;
@@ -311,16 +331,72 @@ module tb_route;
     foreach (node_mem[index]) begin
       if (node_mem[index].unused != '0) $fatal(1, "tb_route: node %0d missing from node.hex", index);
     end
+    if (region_mode) read_region_tables(folder);
   endtask
+
+  // Read the records and masks of one fault pattern, and check that they are its own
+  task automatic read_region_tables(string folder);
+    string label;
+    string wanted;
+    byte   character;
+    foreach (region_mem[index]) region_mem[index] = '1;
+    foreach (record_mem[index]) record_mem[index] = '1;
+    foreach (status_mem[index]) status_mem[index] = '1;
+    $readmemh({folder, "/region.hex"}, region_mem);
+    if (region_mem[0] != REGION_W'(COLS) || region_mem[1] != REGION_W'(ROWS) ||
+        region_mem[2] != REGION_W'(REGION_RECORDS)) begin
+      $fatal(1, "tb_route: %s holds no region tables for %0dx%0d with %0d records, write them with gen_tables.py",
+             folder, COLS, ROWS, REGION_RECORDS);
+    end
+    label = "";
+    for (int position = LABEL_CHARS - 1; position >= 0; position--) begin
+      character = region_mem[3][8*position+:8];
+      if (character != 0) label = {label, string'(character)};
+    end
+    wanted = pattern_label.len() > LABEL_CHARS ? pattern_label.substr(0, LABEL_CHARS - 1) : pattern_label;
+    if (label != wanted) $fatal(1, "tb_route: %s holds the tables of pattern %s, not %s", folder, label, wanted);
+    $readmemh({folder, "/records.hex"}, record_mem);
+    $readmemh({folder, "/masks.hex"}, status_mem);
+    foreach (record_mem[index]) begin
+      if (record_mem[index].rtype > FB_9) $fatal(1, "tb_route: record %0d missing from records.hex", index);
+    end
+    foreach (status_mem[index]) begin
+      if (status_mem[index].unused != '0) $fatal(1, "tb_route: node %0d missing from masks.hex", index);
+    end
+    $display("tb_route: region tables of pattern %s", label);
+  endtask
+
+  // Drive the records and turn masks of one node
+  function automatic void load_node(int unsigned node);
+    for (int slot = 0; slot < REGION_RECORDS; slot++) begin
+      records[slot] = region_mode ? record_mem[node*REGION_RECORDS+slot] : '0;
+    end
+    turn_mask = region_mode ? status_mem[node].mask : '0;
+  endfunction
+
+  function automatic logic node_enabled(int unsigned node);
+    return !region_mode || status_mem[node].enabled;
+  endfunction
+
+  // Inputs without an enabled neighbor never write a head in region mode
+  function automatic logic input_active(int unsigned node, int unsigned port);
+    return !region_mode || port == PORT_LOCAL || node_mem[node].conn[port];
+  endfunction
 
   // Every node, input and destination at the initial beads
   task automatic sweep();
-    node_t bits;
-    mask_t legal;
-    $display("tb_route: static sweep, %0d nodes x %0d inputs x %0d destinations", TILES, NUM_PORTS, TILES);
+    node_t       bits;
+    mask_t       legal;
+    int unsigned checked;
+    checked = 0;
+    $display("tb_route: static sweep, %0d nodes x %0d inputs x %0d destinations%s", TILES, NUM_PORTS, TILES,
+             region_mode ? {", pattern ", pattern_label} : "");
     for (int unsigned node = 0; node < TILES; node++) begin
+      if (!node_enabled(node)) continue;
       bits = node_mem[node];
+      load_node(node);
       for (int unsigned dst = 0; dst < TILES; dst++) begin
+        if (!node_enabled(dst)) continue;
         @(posedge clk);
         #1;
         wr_dst = coord_of(dst);
@@ -335,7 +411,7 @@ module tb_route;
           coord[port] = coord_of(node);
           conn[port] = bits.conn;
           ra_route[port] = entry[port].route;
-          ra_valid[port] = legal_mem[index_of(node, port, dst)] != '0;
+          ra_valid[port] = input_active(node, port) && legal_mem[index_of(node, port, dst)] != '0;
           grant[port] = ra_valid[port];
           tie[port] = 1'($urandom_range(1, 0));
         end
@@ -343,20 +419,132 @@ module tb_route;
         @(negedge clk);
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
           legal = NUM_PORTS'(legal_mem[index_of(node, port, dst)]);
-          check_static(port, '1);
+          if (!region_mode) begin
+            check_static(port, '1);
+            checked++;
+          end else if (input_active(node, port)) begin
+            check_region_static(port);
+            checked++;
+          end
 
           // Check the candidate data against the model's own legal set
           if (legal_of(entry[port], bits.perm, bits.left, bits.right) != legal) begin
             $fatal(1, "tb_route: route.hex and legal.hex disagree at entry %0d", index_of(node, port, dst));
           end
-          check_request(port, legal);
+          check_request(port, ra_valid[port] ? legal : '0);
           advance(port);
           offers += ra_valid[port];
         end
       end
     end
-    $display("tb_route: static sweep done, %0d routes, %0d offered at the initial beads, %0d errors",
-             TILES * TILES * NUM_PORTS, offers, errors);
+    $display("tb_route: static sweep done, %0d routes, %0d offered at the initial beads, %0d errors", checked,
+             offers, errors);
+    if (region_mode) $display("tb_route: %0d candidates left to neighbor bits that never rise", cov_dead);
+  endtask
+
+  // Compare the static route with the region model's entry. A forced port with no turn and no
+  // neighbor bit is legal either way. A candidate that the model drops because the neighbor's turn is
+  // masked or leads to a disabled node may stay, since that neighbor bit never rises.
+  function automatic void check_region_static(int unsigned port);
+    route_t  want;
+    route_t  got;
+    status_t status;
+    logic    got_needs;
+    logic    dead;
+    string   name;
+    want = entry[port].route;
+    got = wr_route[port];
+    status = status_mem[entry_node[port]];
+    for (int out = 0; out < NUM_PORTS; out++) begin
+      name = port_name(out);
+      got_needs = out < NUM_DIRS && (got.need_left[out] || got.need_right[out]);
+      if (want.cand[out] && want.forced[out]) begin
+        if (!got.cand[out]) fail(port, {"cand lacks forced ", name}, '0);
+        else if (!got.forced[out] && (entry[port].own[out] || got_needs)) fail(port, {name, " not forced"}, '0);
+      end else if (want.cand[out]) begin
+        if (!got.cand[out]) begin
+          fail(port, {"cand lacks ", name}, '0);
+        end else if (got.forced[out]) begin
+          fail(port, {name, " forced, the model leaves it to the beads"}, '0);
+        end else if (out < NUM_DIRS && (got.need_left[out] != want.need_left[out] ||
+                                        got.need_right[out] != want.need_right[out])) begin
+          fail(port, $sformatf("%s needs left %0d right %0d, model %0d %0d", name, got.need_left[out],
+                               got.need_right[out], want.need_left[out], want.need_right[out]), '0);
+        end
+      end else if (got.cand[out]) begin
+        dead = out < NUM_DIRS && !got.forced[out] && ((got.need_left[out] && status.dead_left[out]) ||
+                                                      (got.need_right[out] && status.dead_right[out]));
+        if (dead) cov_dead++;
+        else fail(port, $sformatf("cand has %s%s, the model drops it", name, got.forced[out] ? " forced" : ""), '0);
+      end
+    end
+  endfunction
+
+  // Offer every entry with a forced port while the permissions deny its turn
+  task automatic forced_sweep();
+    int unsigned earlier_errors;
+    int unsigned entries;
+    logic        any;
+    mask_t       legal;
+    mask_t       forced;
+    earlier_errors = errors;
+    entries = 0;
+    $display("tb_route: forced sweep, permissions and neighbor bits against the forced ports");
+    for (int unsigned node = 0; node < TILES; node++) begin
+      if (!node_enabled(node)) continue;
+      load_node(node);
+      for (int unsigned dst = 0; dst < TILES; dst++) begin
+        if (!node_enabled(dst)) continue;
+        any = 1'b0;
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if (input_active(node, port) && route_mem[index_of(node, port, dst)].route.forced != '0) any = 1'b1;
+        end
+        if (!any) continue;
+
+        // Deny every forced turn, and in half the cycles every other bit too
+        @(posedge clk);
+        #1;
+        wr_dst = coord_of(dst);
+        if ($urandom_range(1, 0) == 0) {perm, nbr_left, nbr_right} = '0;
+        else {perm, nbr_left, nbr_right} = BEAD_BITS'($urandom);
+        randomize_credits();
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          entry[port] = route_mem[index_of(node, port, dst)];
+          entry_node[port] = node;
+          entry_dst[port] = dst;
+          coord[port] = coord_of(node);
+          conn[port] = node_mem[node].conn;
+          ra_route[port] = entry[port].route;
+          ra_valid[port] = input_active(node, port) && entry[port].route.forced != '0;
+          grant[port] = ra_valid[port];
+          tie[port] = 1'($urandom_range(1, 0));
+          for (int out = 0; out < NUM_PORTS; out++) begin
+            if (ra_valid[port] && entry[port].route.forced[out] && entry[port].own[out]) begin
+              perm[entry[port].turn[out]] = 1'b0;
+            end
+          end
+        end
+
+        @(negedge clk);
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          legal = ra_valid[port] ? legal_of(entry[port], perm, nbr_left, nbr_right) : '0;
+          forced = entry[port].route.cand & entry[port].route.forced;
+          check_request(port, legal);
+          if (ra_valid[port] && (req[port] & forced) != '0) begin
+            cov_forced++;
+            if (entry[port].own[lowest(req[port])]) cov_forced_turn++;
+          end
+          advance(port);
+          entries += ra_valid[port];
+        end
+      end
+    end
+    $display("tb_route: forced sweep done, %0d entries, %0d forced ports taken, %0d of them turning, %0d errors",
+             entries, cov_forced, cov_forced_turn, errors - earlier_errors);
+    if (entries == 0) begin
+      errors++;
+      $display("FAIL pattern %s has no forced port", pattern_label);
+    end
   endtask
 
   function automatic void check_static(int unsigned port, logic [NUM_DIRS-1:0] conn_mask);
@@ -618,7 +806,9 @@ module tb_route;
     int unsigned cycles;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "route";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
-    $display("tb_route: test %s, %0dx%0d mesh, credit counts up to %0d", test_name, COLS, ROWS, FIFO_DEPTH);
+    region_mode = $value$plusargs("PATTERN=%s", pattern_label) || $value$plusargs("FAULTS=%s", pattern_label);
+    $display("tb_route: test %s, %0dx%0d mesh, credit counts up to %0d%s", test_name, COLS, ROWS, FIFO_DEPTH,
+             region_mode ? {", fault pattern ", pattern_label} : ", no faults");
     read_tables();
 
     // Hold reset with nothing offered
@@ -634,6 +824,8 @@ module tb_route;
     nbr_right = '0;
     credit_cnt = '0;
     wr_dst = '0;
+    records = '0;
+    turn_mask = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       coord[port] = '0;
       conn[port] = '0;
@@ -653,8 +845,12 @@ module tb_route;
     rst_n = 1'b1;
 
     sweep();
-    sweep_connectivity();
-    held_choice_sequence();
+    if (region_mode) begin
+      forced_sweep();
+    end else begin
+      sweep_connectivity();
+      held_choice_sequence();
+    end
     if ($test$plusargs("EMPTY")) begin
       offer_empty();
     end else begin
@@ -667,9 +863,13 @@ module tb_route;
              cov_tie_high, cov_tie_low);
     $display("tb_route: held against credit %0d, replaced on own permission %0d, on neighbor bit %0d, dropped %0d",
              cov_hold_against_credit, cov_replace_own, cov_replace_neighbor, cov_drop);
+    if (region_mode) begin
+      $display("tb_route: forced ports taken %0d, %0d against a denied turn", cov_forced, cov_forced_turn);
+    end
     if (!$test$plusargs("EMPTY")) begin
       if (cov_credit == 0 || cov_tie_high == 0 || cov_tie_low == 0 || cov_hold_against_credit == 0 ||
-          cov_replace_own == 0 || cov_replace_neighbor == 0 || cov_drop == 0 || cov_grant == 0) begin
+          cov_replace_own == 0 || cov_replace_neighbor == 0 || cov_drop == 0 || cov_grant == 0 ||
+          (region_mode && cov_forced == 0)) begin
         errors++;
         $display("FAIL a selection rule was never exercised");
       end

@@ -1,0 +1,398 @@
+#!/usr/bin/env python3
+"""Region table generator"""
+
+import argparse
+import os
+import random
+import sys
+import time
+
+import bk_model as bm
+import bk_regions as br
+
+REGION_RECORDS = 2
+NAME_CHARS = 32
+RANDOM_PATTERNS = 24
+RANDOM_MAX_FAULTS = 3
+
+# Bit positions of a node.hex word
+NODE_HARVEST = 0
+NODE_RETIRE = 1
+NODE_ENABLED = 4
+NODE_HARVESTED = 5
+NODE_RETIRED = 6
+NODE_SACRIFICED = 7
+NODE_CW = 8
+NODE_CCW = 10
+NODE_RECORDS = 12
+NODE_CONN = 16
+NODE_DIGITS = 6
+
+# Bit positions of a record.hex word
+RECORD_REF_ROW = 0
+RECORD_EXT_NORTH = 4
+RECORD_EXT_SOUTH = 5
+RECORD_POS = 6
+RECORD_Y_HI = 10
+RECORD_X_HI = 14
+RECORD_Y_LO = 18
+RECORD_X_LO = 22
+RECORD_TYPE = 26
+RECORD_VALID = 30
+RECORD_DIGITS = 8
+
+# How a fault enters the mesh: fuse, retire request or both
+FEED_HARVEST = 1
+FEED_RETIRE = 2
+FEED_BOTH = 3
+
+
+def partition_side(mesh, box):
+    """Tiles to sacrifice when a rectangle cuts the mesh in two, else None.
+
+    Every tile on each side counts, disabled or not, so the choice depends
+    only on where the rectangle lies. The smaller side goes, and the east or
+    north side on a tie.
+    """
+    x_lo, y_lo, x_hi, y_hi = box
+    touched = br.edges_touched(mesh, *box)
+    if {"N", "S"} <= touched and not touched & {"W", "E"}:
+        west = [mesh.index(x, y) for y in range(mesh.rows) for x in range(x_lo)]
+        east = [mesh.index(x, y) for y in range(mesh.rows) for x in range(x_hi + 1, mesh.cols)]
+        return west if len(west) < len(east) else east
+    if {"W", "E"} <= touched and not touched & {"N", "S"}:
+        south = [mesh.index(x, y) for y in range(y_lo) for x in range(mesh.cols)]
+        north = [mesh.index(x, y) for y in range(y_hi + 1, mesh.rows) for x in range(mesh.cols)]
+        return south if len(south) < len(north) else north
+    return None
+
+
+def form(mesh, faulty):
+    """Boot formation with the all-tiles partition rule."""
+    faulty = frozenset(faulty)
+    disabled = br._apply_rules(mesh, faulty)
+    sacrificed = set()
+
+    # Cut at each partitioning rectangle until none is left
+    while True:
+        for box in br._rectangles(mesh, disabled):
+            side = partition_side(mesh, box)
+            if side is not None:
+                sacrificed.update(node for node in side if node not in disabled)
+                disabled = br._apply_rules(mesh, disabled | set(side))
+                break
+        else:
+            break
+    if len(disabled) == mesh.tiles:
+        raise ValueError("every tile is disabled")
+
+    regions = [br.Region(*box, br.classify(mesh, *box)) for box in br._rectangles(mesh, disabled)]
+    absorbed = frozenset(disabled) - faulty - frozenset(sacrificed)
+    return br.Formation(mesh, faulty, frozenset(), frozenset(disabled), absorbed, frozenset(sacrificed), regions)
+
+
+class Pattern:
+    def __init__(self, name, mesh, feeds, expect=None):
+        self.name = name
+        self.mesh = mesh
+        self.feeds = dict(feeds)
+        self.expect = expect
+        self.formation = form(mesh, self.feeds)
+        self.region_map = br.RegionMap(self.formation)
+
+    def describe(self):
+        mesh = self.mesh
+        letters = {FEED_HARVEST: "h", FEED_RETIRE: "r", FEED_BOTH: "hr"}
+        faults = " ".join(f"{mesh.name(node)}{letters[feed]}" for node, feed in sorted(self.feeds.items()))
+        formation = self.formation
+        return (f"{self.name}: faults {faults}, {len(formation.enabled)} enabled, "
+                f"{len(formation.sacrificed)} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
+
+
+def column_of(mesh, x):
+    return {mesh.index(x, y) for y in range(mesh.rows)}
+
+
+def row_of(mesh, y):
+    return {mesh.index(x, y) for x in range(mesh.cols)}
+
+
+def columns(mesh, first, last):
+    return set().union(*(column_of(mesh, x) for x in range(first, last + 1)))
+
+
+def rows_of(mesh, first, last):
+    return set().union(*(row_of(mesh, y) for y in range(first, last + 1)))
+
+
+def directed_patterns(mesh):
+    """Hand-picked patterns, some with the disabled and sacrificed sets worked by hand."""
+    cols, rows = mesh.cols, mesh.rows
+    at = mesh.index
+    mid_x, mid_y = cols // 2, rows // 2
+    found = []
+
+    def add(name, feeds, disabled=None, sacrificed=None):
+        found.append((name, feeds, None if disabled is None else (frozenset(disabled), frozenset(sacrificed or ()))))
+
+    # Single faults inside, on every edge and in every corner
+    add("interior", {at(mid_x, mid_y): FEED_HARVEST}, {at(mid_x, mid_y)}, ())
+    add("edge-north", {at(mid_x, rows - 1): FEED_RETIRE}, {at(mid_x, rows - 1)}, ())
+    add("edge-east", {at(cols - 1, mid_y): FEED_HARVEST}, {at(cols - 1, mid_y)}, ())
+    add("edge-south", {at(mid_x, 0): FEED_BOTH}, {at(mid_x, 0)}, ())
+    add("edge-west", {at(0, mid_y): FEED_RETIRE}, {at(0, mid_y)}, ())
+    for name, x, y in (("corner-sw", 0, 0), ("corner-se", cols - 1, 0), ("corner-nw", 0, rows - 1),
+                       ("corner-ne", cols - 1, rows - 1)):
+        add(name, {at(x, y): FEED_HARVEST if (x + y) % 2 else FEED_RETIRE}, {at(x, y)}, ())
+
+    # Alternate faults down column 1 fill it by rule (1) and cut off column 0
+    cut = {at(1, y): FEED_HARVEST for y in range(0, rows, 2)}
+    cut[at(1, rows - 1)] = FEED_RETIRE
+    add("cut-column-west", cut, columns(mesh, 0, 1), column_of(mesh, 0))
+
+    # The same one column in from the east edge cuts off the east column
+    cut = {at(cols - 2, y): FEED_RETIRE for y in range(0, rows, 2)}
+    cut[at(cols - 2, rows - 1)] = FEED_HARVEST
+    add("cut-column-east", cut, columns(mesh, cols - 2, cols - 1), column_of(mesh, cols - 1))
+
+    # A cutting row: the smaller side goes, the north side on a tie
+    row = rows // 2
+    cut = {at(x, row): FEED_HARVEST for x in range(0, cols, 2)}
+    cut[at(cols - 1, row)] = FEED_HARVEST
+    if row < rows - 1 - row:
+        add("cut-row", cut, rows_of(mesh, 0, row), rows_of(mesh, 0, row - 1))
+    else:
+        add("cut-row", cut, rows_of(mesh, row, rows - 1), rows_of(mesh, row + 1, rows - 1))
+
+    # A cutting column in the middle of an odd width ties and gives up the east side
+    if cols % 2 and cols >= 5:
+        middle = cols // 2
+        cut = {at(middle, y): FEED_HARVEST for y in range(0, rows, 2)}
+        cut[at(middle, rows - 1)] = FEED_HARVEST
+        add("cut-column-tie", cut, columns(mesh, middle, cols - 1), columns(mesh, middle + 1, cols - 1))
+
+    # Two faults two rows apart merge through the node between them
+    if rows >= 5:
+        add("segment-merge", {at(mid_x, 1): FEED_HARVEST, at(mid_x, 3): FEED_RETIRE},
+            {at(mid_x, 1), at(mid_x, 2), at(mid_x, 3)}, ())
+
+    # One fault above the south edge leaves a one-node segment under it
+    add("segment-one-node", {at(mid_x, 1): FEED_HARVEST, at(0, rows - 1): FEED_HARVEST},
+        {at(mid_x, 1), at(0, rows - 1)}, ())
+
+    # Two faults at a knight's move: rule (2) fills the corner between them
+    if cols >= 4 and rows >= 4:
+        add("rule-two", {at(1, 1): FEED_HARVEST, at(2, 3): FEED_HARVEST})
+
+    # A region whose extension ends on another ring, so M sits above row 0
+    if cols >= 6 and rows >= 6:
+        add("below-m", {at(0, 1): FEED_RETIRE, at(2, 4): FEED_HARVEST})
+
+    # Design review finding 1 and the second review's FB-2
+    if (cols, rows) == (8, 8):
+        add("finding1", {at(4, 3): FEED_HARVEST}, {at(4, 3)}, ())
+    if (cols, rows) == (5, 5):
+        add("review-s1", {at(2, 4): FEED_HARVEST}, {at(2, 4)}, ())
+
+    # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
+    if (cols, rows) == (12, 8):
+        fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}
+        add("finding8-columns", fuses, columns(mesh, 0, 5), columns(mesh, 0, 4))
+        add("finding8-retired", {**fuses, at(6, 3): FEED_RETIRE}, columns(mesh, 5, 11), columns(mesh, 7, 11))
+    return found
+
+
+def random_feed(rng):
+    return rng.choices((FEED_HARVEST, FEED_RETIRE, FEED_BOTH), weights=(6, 3, 1))[0]
+
+
+def random_patterns(mesh):
+    """Seeded patterns: up to three faults at small sizes, the harvest patterns at 12x8."""
+    found = []
+    if (mesh.cols, mesh.rows) == (12, 8):
+        for name in br.HARVEST_NAMES:
+            rng = random.Random(br.seed_of(f"{name}-feed"))
+            found.append((name, {node: random_feed(rng) for node in br.harvest_pattern(name, mesh)}, None))
+        return found
+    index = 0
+    while len(found) < RANDOM_PATTERNS:
+        name = f"random-{mesh.cols}x{mesh.rows}-{index}"
+        index += 1
+        rng = random.Random(br.seed_of(name))
+        faults = rng.sample(range(mesh.tiles), rng.randint(1, RANDOM_MAX_FAULTS))
+        try:
+            form(mesh, faults)
+        except ValueError:
+            print(f"gen_region_tables: {name} disables every tile, skipped")
+            continue
+        found.append((name, {node: random_feed(rng) for node in sorted(faults)}, None))
+    return found
+
+
+def pattern_feeds(mesh, name):
+    """Faults of a named pattern as {node: feed}, for the other table writers."""
+    for found, feeds, _ in directed_patterns(mesh) + random_patterns(mesh):
+        if found == name:
+            return dict(feeds)
+    raise ValueError(f"no pattern {name} on {mesh.cols}x{mesh.rows}")
+
+
+def pattern_bounds(pattern):
+    """Enabled count, bisection bound and, for the harvest patterns, channel load bound."""
+    enabled = pattern.formation.enabled
+    bisection = bm.bisection_bound(pattern.mesh, enabled)
+    channel = -1.0
+    if pattern.name in br.HARVEST_NAMES:
+        channel = br.channel_load_bound(pattern.region_map)
+    return len(enabled), bisection, channel
+
+
+def node_word(pattern, node):
+    mesh = pattern.mesh
+    formation = pattern.formation
+    region_map = pattern.region_map
+    feed = pattern.feeds.get(node, 0)
+    word = feed << NODE_HARVEST
+    enabled = node in formation.enabled
+    word |= enabled << NODE_ENABLED
+    word |= bool(feed & FEED_HARVEST) << NODE_HARVESTED
+    word |= bool(feed & FEED_RETIRE) << NODE_RETIRED
+    word |= (node in formation.sacrificed) << NODE_SACRIFICED
+    if enabled:
+        beads = region_map.initial_beads()
+        word |= beads.cw[node] << NODE_CW
+        word |= beads.ccw[node] << NODE_CCW
+        word |= len(region_map.records[node]) << NODE_RECORDS
+        for port, connected in zip(bm.DIRECTIONS, bm.connectivity(mesh, node, formation.enabled)):
+            word |= connected << (NODE_CONN + port)
+    return word
+
+
+def record_word(record):
+    region = record.region
+    word = 1 << RECORD_VALID
+    word |= region.rtype << RECORD_TYPE
+    word |= region.x_lo << RECORD_X_LO
+    word |= region.y_lo << RECORD_Y_LO
+    word |= region.x_hi << RECORD_X_HI
+    word |= region.y_hi << RECORD_Y_HI
+    word |= record.pos << RECORD_POS
+    word |= record.ext_south << RECORD_EXT_SOUTH
+    word |= record.ext_north << RECORD_EXT_NORTH
+    if record.ref_row is not None:
+        word |= record.ref_row << RECORD_REF_ROW
+    return word
+
+
+def name_word(name):
+    text = name.encode("ascii")[:NAME_CHARS].rjust(NAME_CHARS, b"\0")
+    return text.hex()
+
+
+def print_map(pattern):
+    mesh = pattern.mesh
+    formation = pattern.formation
+    for y in range(mesh.rows - 1, -1, -1):
+        cells = []
+        for x in range(mesh.cols):
+            node = mesh.index(x, y)
+            if node in formation.faulty:
+                cells.append("X")
+            elif node in formation.sacrificed:
+                cells.append("s")
+            elif node in formation.disabled:
+                cells.append("x")
+            elif pattern.region_map.records[node]:
+                cells.append("r")
+            else:
+                cells.append(".")
+        print(f"    {y:2d} " + " ".join(cells))
+
+
+def write_tables(cols, rows, out_dir):
+    mesh = bm.Mesh(cols, rows)
+    started = time.monotonic()
+    print(f"gen_region_tables: {cols}x{rows} mesh")
+
+    # Form every pattern and check the hand-worked sets
+    patterns = []
+    for name, feeds, expect in directed_patterns(mesh) + random_patterns(mesh):
+        pattern = Pattern(name, mesh, feeds, expect)
+        print(f"gen_region_tables: {pattern.describe()}")
+        print_map(pattern)
+        if expect is not None:
+            disabled, sacrificed = expect
+            if pattern.formation.disabled != disabled or pattern.formation.sacrificed != sacrificed:
+                print(f"gen_region_tables: {name} disagrees with its hand-worked sets: disabled "
+                      f"{sorted(mesh.name(n) for n in pattern.formation.disabled)}, expected "
+                      f"{sorted(mesh.name(n) for n in disabled)}, sacrificed "
+                      f"{sorted(mesh.name(n) for n in pattern.formation.sacrificed)}, expected "
+                      f"{sorted(mesh.name(n) for n in sacrificed)}", file=sys.stderr)
+                return 1
+        most = max((len(found) for found in pattern.region_map.records.values()), default=0)
+        if most > REGION_RECORDS:
+            print(f"gen_region_tables: {name} needs {most} records at one node, "
+                  f"more than {REGION_RECORDS}", file=sys.stderr)
+            return 1
+        patterns.append(pattern)
+
+    # Write the tables
+    os.makedirs(out_dir, exist_ok=True)
+    node_lines = []
+    record_lines = []
+    for pattern in patterns:
+        for node in mesh.nodes():
+            node_lines.append(f"{node_word(pattern, node):0{NODE_DIGITS}x}\n")
+            found = pattern.region_map.records.get(node, []) if node in pattern.formation.enabled else []
+            words = [record_word(record) for record in found]
+            words += [0] * (REGION_RECORDS - len(words))
+            record_lines.extend(f"{word:0{RECORD_DIGITS}x}\n" for word in words)
+    files = {
+        "summary.hex": [f"{value:08x}\n" for value in (len(patterns), cols, rows, REGION_RECORDS)],
+        "names.hex": [name_word(pattern.name) + "\n" for pattern in patterns],
+        "status.hex": node_lines,
+        "records.hex": record_lines,
+    }
+    files["bounds.txt"] = []
+    for pattern in patterns:
+        enabled, bisection, channel = pattern_bounds(pattern)
+        files["bounds.txt"].append(f"{pattern.name} {enabled} {bisection:.3f} {channel:.3f}\n")
+    for file_name, lines in files.items():
+        with open(os.path.join(out_dir, file_name), "w", encoding="ascii") as handle:
+            handle.writelines(lines)
+    with open(os.path.join(out_dir, "regions.txt"), "w", encoding="ascii") as handle:
+        handle.write(
+            f"Expected fault regions of {len(patterns)} boot fault patterns on a {cols}x{rows} mesh.\n"
+            f"summary.hex: pattern count, COLS, ROWS, records per node.\n"
+            f"names.hex: one {NAME_CHARS}-character ASCII name per pattern, right-aligned.\n"
+            f"status.hex: one {NODE_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
+            f"  harvest_i 0, retire_req_i 1, enabled 4, harvested 5, retired 6, sacrificed 7,\n"
+            f"  cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12, conn 19:16.\n"
+            f"records.hex: {REGION_RECORDS} words per pattern and node, in any order, zero when unused:\n"
+            f"  ref_row 3:0, ext_north 4, ext_south 5, pos 9:6 (ring_pos_e), y_hi 13:10, x_hi 17:14,\n"
+            f"  y_lo 21:18, x_lo 25:22, type 29:26 (region_type_e), valid 30.\n"
+            f"bounds.txt: per pattern its name, enabled tiles, bisection bound and channel load bound\n"
+            f"  in flits per enabled tile per cycle (the last -1 except for the harvest patterns).\n"
+            f"Generated by dv/model/gen_region_tables.py --cols {cols} --rows {rows}.\n"
+        )
+        for pattern in patterns:
+            handle.write(pattern.describe() + "\n")
+    print(f"gen_region_tables: wrote {len(patterns)} patterns to {out_dir} in {time.monotonic() - started:.1f} s")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the expected fault regions for $readmemh.")
+    parser.add_argument("--cols", type=int, required=True)
+    parser.add_argument("--rows", type=int, required=True)
+    parser.add_argument("--out", required=True, help="output directory")
+    args = parser.parse_args(argv)
+    try:
+        return write_tables(args.cols, args.rows, args.out)
+    except ValueError as error:
+        print(f"gen_region_tables: {error}", file=sys.stderr)
+        return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
