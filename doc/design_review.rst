@@ -29,8 +29,10 @@ First review
      - The channel dependency graph includes forced turns, and the FB-5
        detour rules and bounds are changed until the model proves them
        acyclic (``routing.rst``).
-     - *open*: model proof over every pattern of up to three faults on 5x5,
-       and a directed top-level test with this pattern and its five flows.
+     - Model proof over every pattern of up to three faults on 5x5
+       (``dv/model/test_regions.py``), ``route_finding1``, and
+       ``finding1_ccw_flows`` and ``finding1_cw_flows`` with the five flows
+       of each ring repeated under the cycle watchdog.
    * - 2
      - Fault-free 4x4, cw bead at (2,0). A head at (2,1) latches output
        south, the bead moves up, (2,0) commits and forbids SW, then the stale
@@ -84,7 +86,8 @@ First review
      - None while the rules are implemented as written. Throughput is
        counted per enabled tile, on fixed seeded patterns whose enabled count
        and ideal bound the model reports.
-     - *open*: harvest throughput on the fixed patterns.
+     - ``perf_harvest_0`` to ``perf_harvest_7``, each figure beside the
+       model's enabled count and bounds. Known issues while they miss.
    * - 8
      - 12x8, fuses at (5,0), (5,2), (5,4), (5,6), (5,7). A fresh recompute
        after retiring (6,3) ties 40 against 40, sacrifices the east side and
@@ -154,10 +157,11 @@ Second review
        (1,4) to (0,3), (1,3) to (0,4) and (0,3) to (1,4) wait on each other
        in a ring around the forced ES at (1,4).
      - high
-     - To be settled with the detour table: a turn that closes a ring with a
-       forced turn must be masked in that column segment (``routing.rst``).
-     - *open*: model proof and a directed top-level test with these four
-       packets.
+     - Per-node turn masks, set during formation along each column segment
+       that a forced turn meets (``routing.rst``), remove the turns that
+       close the ring, here SW in column 1 from M up to row 3.
+     - Model proof, ``route_review_s1``, ``review_s1_flows`` (the four packets
+       repeated together) and ``review_s1_pairs``.
    * - S2
      - A tile that accepts a request only when it can queue the response
        holds ``ej_tready`` low while its ingress is paused, so the drain of a

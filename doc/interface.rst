@@ -296,10 +296,11 @@ packet one cycle after the one before it. At ``FIFO_DEPTH`` 4 a link carries
 back-to-back 4-flit worms at one flit per cycle. At ``FIFO_DEPTH`` 2 it
 carries half of that.
 
-Routing is minimal. Each hop moves the head closer to its destination, and
-among the productive directions that the turn restrictions allow, the output
-with more free downstream buffer space is chosen. The routing rules are in
-``routing.rst`` once fault regions are built. In a mesh without faults, the
+Away from fault regions routing is minimal. Each hop moves the head closer
+to its destination, and among the productive directions that the turn
+restrictions allow, the output with more free downstream buffer space is
+chosen. Around fault regions packets follow the detour table of
+``routing.rst``. In a mesh without faults, the
 turn restrictions at their initial positions permit the east-to-south turn
 only in row 0 and the east-to-north turn only in the top row, so a packet
 bound south-east or north-east travels vertically first.
@@ -510,8 +511,6 @@ the pop, and the sender may spend it in that same cycle.
 Not built in this release
 -------------------------
 
-Detours around fault regions and the turn masks of ``routing.rst``, bead
-migration, run-time retirement and the router register windows. Fault regions
-are formed, and disabled tiles are fenced and refused, but routing uses the
-LBDR bits alone, so a packet whose minimal paths all meet a region can reach a
-node with no legal output.
+Bead migration (the beads stay at their initial positions), run-time
+retirement (``retire_req_i`` is sampled at the end of reset only) and the
+router register windows.

@@ -108,7 +108,12 @@ bk_route
   candidate outputs (productive directions, or the local port when the
   destination is this node), never the input's own direction, and for each
   candidate whether it needs the neighbor's left or right LBDR bit and
-  whether it is a forced detour turn. Dynamic part, in RA: the stored
+  whether it is a forced detour turn. Every region record in ``rec_i`` is
+  evaluated in parallel against the detour table of ``routing.rst``, in the
+  mirrored frame for FB-7 and FB-8. An "only" entry is stored with ``cand``
+  and ``forced`` both equal to its set and no need bits, a forced port is
+  added to ``cand`` and ``forced``, and a suppressed port is removed. A plain
+  candidate whose own turn is set in ``mask_i`` is dropped at write. Dynamic part, in RA: the stored
   candidates are masked by the own-node permission of the turn that each
   candidate makes (``perm_i``, unless forced) and by the neighbor LBDR bits
   (``nbr_left_i``, ``nbr_right_i``). Among the remaining legal outputs the one
@@ -169,7 +174,10 @@ bk_turn_ctl
   Holds the position of the cw and ccw bead of this node's column segment
   relative to the node (``bead_pos_e``), loaded by ``init_i``. ``perm_o`` is
   registered: ES when cw is here or above, SW when cw is here or below, EN
-  when ccw is here or below, NW when ccw is here or above. It exports, toward
+  when ccw is here or below, NW when ccw is here or above, each only while
+  its bit of ``mask_i`` is clear. A turn is exported to a neighbor only when
+  it is permitted and its output port is connected (``conn_i``): south for
+  ES, north for EN, west for SW and NW. It exports, toward
   each neighbor, the permissions of the two turns that a packet arriving from
   that neighbor could take here: toward the west ``left`` is EN and
   ``right`` is ES, toward the north ``right`` is SW and ``left`` is 1 (SE),
@@ -195,7 +203,12 @@ bk_region
   boxes have stopped growing. It then floods the smaller side (fewer columns
   or rows, the east or north side on a tie), which becomes sacrificed.
   ``rec_o`` holds the node's region records in any slot order. A node holds at
-  most three (one ring side, and a corner from each horizontal neighbor).
+  most two, because a side node is the corner of no region, the two corners
+  that one node can be are always opposite corners, and an extension node is
+  on no ring. ``mask_o`` holds the node's four turn masks of ``routing.rst``.
+  Each record can start a mask run (a turn, a direction along the column, a
+  stop row), which moves one hop per cycle along the column segment in
+  ``PHASE_EXTEND`` and ends at its stop row or at a disabled node.
   ``bead_init_o`` pulses on entering ``PHASE_MAP``, with cw here at the
   bottom of the node's column segment (below otherwise) and ccw here at the
   top (above otherwise), on the final connectivity.
@@ -253,8 +266,8 @@ report quiet.
    * - ``PHASE_CLASS``
      - Ring nodes learn their region's box and type, and their ring position.
    * - ``PHASE_EXTEND``
-     - Extensions from the corners of FB-2, FB-5 and FB-8 to M and m, and
-       the row of M or m sent back along them.
+     - Extensions from the corners of FB-2, FB-5 and FB-8 to M and m, the
+       row of M or m sent back along them, and the turn mask runs.
    * - ``PHASE_MAP``
      - The root gathers the disabled map over the tree and broadcasts it to
        every ingress. ``bk_region`` loads the initial bead positions.

@@ -95,6 +95,33 @@ seed is derived from its name, so no seed is stored.
      - ``bk_route`` against the model: candidates and LBDR dependences for
        every node, input and destination, connectivity, the credit selection,
        the tie rule and the held choice
+   * - ``region_4x4``, ``region_5x5``, ``region_12x8``
+     - unit
+     - A grid of ``bk_region`` driven through the phases like the root, on
+       hand-worked and seeded fault patterns: status, records and initial
+       beads against the model
+   * - ``route_fb1`` to ``route_fb9``, ``route_review_s1``,
+       ``route_finding1``, ``route_harvest_1``, ``route_harvest_7``
+     - unit
+     - ``bk_route`` with region records and turn masks against the model's
+       static entries, and forced ports taken whatever the beads say
+   * - ``region_fb1`` to ``region_fb9`` and the other ``region_*`` tests,
+       ``review_s1_*``, ``finding1_*``
+     - 4x4 to 8x8
+     - Every region type, the partition cuts, a one-node segment, a merge, a
+       destination below M, the second review's four packets and the first
+       review's two flow sets, all pairs or repeated flows under the grant
+       monitor with the pattern's legal sets
+   * - ``harvest_random_0`` to ``harvest_random_7``
+     - 12x8 at 64 bits
+     - Uniform random traffic on the fixed harvest patterns
+   * - ``perf_harvest_0`` to ``perf_harvest_7``
+     - 12x8 at 256 bits
+     - Throughput per enabled tile on the fixed harvest patterns against
+       0.20, with the model's enabled count and bounds beside each figure
+   * - ``tlast_stall``
+     - 4x4
+     - Length mismatches behind a full error channel
    * - ``perf_line_rate_depth4``, ``perf_line_rate_depth2``
      - 8x2 at depths 4 and 2
      - Back-to-back 4-flit worms along a row at 1.0 and 0.5 flits per cycle
@@ -136,8 +163,7 @@ throughput bound beside the measured figure.
 Not yet covered
 ---------------
 
-Region formation, detours, bead migration, retirement, router windows, the
-formal proofs (credit conservation, worm contiguity and the grant bound on one
+Bead migration, retirement, router windows, the formal proofs (credit conservation, worm contiguity and the grant bound on one
 router, the bead controller on a six-node column, region formation on 4x4,
 bounded delivery on 3x3) and line and branch coverage are not yet run. The
 review table in ``design_review.rst`` marks each finding whose test waits for

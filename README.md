@@ -53,6 +53,11 @@ carries back-to-back worms at full link rate.
   paper to a fixed point, the partition rule, classification into the nine
   region types, ring positions, extensions to the reference nodes M and m,
   per-node region records, and bead initialization per column segment.
+- Routing around fault regions: the full detour table for the nine region
+  types (`doc/routing.rst`), decisions against M and m on the extended
+  boundaries, and per-node turn masks, proven deadlock-free and complete by
+  the reference model for every pattern of up to three faults on 5x5 and for
+  seeded patterns on 12x8.
 - Disabled-tile map at every ingress, with refusal of packets to disabled
   tiles (`ERR_DST_DISABLED`) and from them (`ERR_SRC_DISABLED`).
 - A control tree with phase commands, quiet polls and a resume wave, and the
@@ -88,14 +93,25 @@ The tool bindings are in `tools/` (see `tools/README.rst`).
 | Back-to-back 4-flit worms on one link, depth 2 | 0.5 flit per cycle | 0.500 | `make test` (`perf_line_rate_depth2`) |
 | Saturation throughput, uniform random, 4-flit packets, 12x8, 256 bits, no faults | 0.30 flits per node per cycle | 0.160 (missed) | `make test` (`perf_saturation`) |
 
-Synthesis figures are in the next section once measured on this release.
+Throughput per enabled tile with 10 % of the tiles harvested (ten faulty
+tiles on the default mesh, fixed patterns `harvest-0` to `harvest-7`), target
+0.20, measured by `make test` (`perf_harvest_0` to `perf_harvest_7`):
+
+| Pattern | 0 | 1 | 2 | 3 | 4 | 5 | 6 | 7 |
+|---|---|---|---|---|---|---|---|---|
+| Measured | 0.109 | 0.052 | 0.092 | 0.073 | 0.115 | 0.144 | 0.134 | 0.089 |
+
+Every pattern misses. The model's channel-load bound at the initial beads is
+below 0.20 on every pattern too (the test log prints the enabled count and
+the bounds beside each figure).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Saturation throughput 0.160 against 0.30 | Measured with every source always offering. The initial beads permit ES only in row 0 and EN only in the top row, so eastbound traffic routes vertically first, and bead migration is not built. XY routing on the same router measured about 0.21 in a trial, and 0.25 at FIFO depth 16. The design review expected about 0.15 at depth 4 for this architecture. |
-| Detours around fault regions and turn masks | Not built. Regions are formed and disabled tiles are fenced and refused, but routing uses the LBDR bits alone, so a packet whose minimal paths all meet a region can reach a node with no legal output (an assertion fires). Harvest throughput is therefore not measured. |
+| Harvest throughput 0.05 to 0.14 against 0.20 | Per enabled tile, on all eight fixed patterns. The beads stay at their initial positions, and the model's channel-load bound at those positions is already below 0.20 on every pattern. |
+| Mutant M25 survives | Its reset value of the root's map step counter is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
 | Run-time retirement and its build option | Not built. `retire_req_i` is sampled at boot only. |
 | Router register windows | Not built. Accesses end with `pslverr_o`. |
