@@ -63,6 +63,8 @@ test: test-model test-regs test-sim mutants
 test-model:
 	@echo "test: reference model"
 	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+	@echo "test: reference model, exhaustive proofs"
+	@$(PYTHON) -m pytest -q -p no:cacheprovider -m exhaustive dv/model
 
 test-regs:
 	@echo "test: register header against the register table"

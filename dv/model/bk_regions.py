@@ -544,8 +544,8 @@ class RegionMap:
             if "sw-open" not in paper:
                 self._mask_rows(frame, r.w, range(frame.south_ref, r.y_hi), TURN_SW)
 
-        # Mask the east column
-        if r.rtype in (1, 2, 5):
+        # Mask the east column, which a region spanning the width lacks
+        if r.rtype in (1, 2, 5) and r.e < self.mesh.cols:
             low, high = self._frame_segment(frame, r.e, r.s)
             top = frame.north_ref if frame.north_ref is not None else high
             self._mask_rows(frame, r.e, range(r.n if "ne-cw" in paper else r.s + 1, high + 1), TURN_ES)
