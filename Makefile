@@ -15,7 +15,7 @@ ROUTER_LIST := $(RTL_DIR)/bk_router.f
 SLANG_WAIVERS := -Wno-case-redundant-default
 
 # Units whose own tests pass, so their mutants run in make test
-MUTANT_UNITS := in_port route alloc xbar_out turn_ctl epoch
+MUTANT_UNITS := in_port route alloc xbar_out turn_ctl region epoch
 
 # Shipped builds checked by lint and synthesis lint: name and parameters
 BUILDS     := small default
