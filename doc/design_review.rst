@@ -29,8 +29,9 @@ First review
      - The channel dependency graph includes forced turns, and the FB-5
        detour rules and bounds are changed until the model proves them
        acyclic (``routing.rst``).
-     - Model proof over every pattern of up to three faults on 5x5
-       (``dv/model/test_regions.py``), ``route_finding1``, and
+     - Model proof over every pattern of up to three faults on 5x5 and
+       ``test_finding_one_pattern`` (``dv/model/test_regions.py``),
+       ``route_finding1``, and
        ``finding1_ccw_flows`` and ``finding1_cw_flows`` with the five flows
        of each ring repeated under the cycle watchdog.
    * - 2
@@ -160,8 +161,9 @@ Second review
      - Per-node turn masks, set during formation along each column segment
        that a forced turn meets (``routing.rst``), remove the turns that
        close the ring, here SW in column 1 from M up to row 3.
-     - Model proof, ``route_review_s1``, ``review_s1_flows`` (the four packets
-       repeated together) and ``review_s1_pairs``.
+     - ``test_review_case_s1`` in the model, ``route_review_s1``,
+       ``review_s1_flows`` (the four packets repeated together) and
+       ``review_s1_pairs``.
    * - S2
      - A tile that accepts a request only when it can queue the response
        holds ``ej_tready`` low while its ingress is paused, so the drain of a

@@ -447,8 +447,13 @@ Epoch phases (``EPOCH[3:0]``):
    * - 6
      - Run (injection open)
 
-Values 7 and 8 belong to retirement, which is not built in this release. A
-phase other than run that lasts more than ``(4*COLS*ROWS + 8)*(2*D + 4)``
+Values 7 and 8 belong to retirement, which is not built in this release.
+
+If formation disables every tile (for example the two diagonal tiles of a
+2x2 mesh), boot still ends and every ingress refuses its packets with
+``ERR_SRC_DISABLED``.
+
+A phase other than run that lasts more than ``(4*COLS*ROWS + 8)*(2*D + 4)``
 cycles sets ``TIMEOUT``. The block stays in that phase until it completes.
 
 Router ports

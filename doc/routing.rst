@@ -571,7 +571,7 @@ with::
     python3 -m pytest dv/model/test_regions.py -m exhaustive -s
 
 The default run checks the 5x5 patterns up to two faults and the harvest
-patterns at the initial beads and the four joint extremes, and takes about 40
+patterns at the initial beads and the four joint extremes, and takes about 20
 seconds. The exhaustive tests take 90 seconds more. The same proofs run from
 the command line::
 

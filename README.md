@@ -105,12 +105,28 @@ Every pattern misses. The model's channel-load bound at the initial beads is
 below 0.20 on every pattern too (the test log prints the enabled count and
 the bounds beside each figure).
 
+Synthesis at the slow ASAP7 corner against 480 MHz (2083 ps), measured by
+`make synth-router` and `make synth` with the constraints in `syn/`:
+
+| Top | Cells | Registers | Area (um2) | Clock by the layout estimate |
+|---|---|---|---|---|
+| `bk_router`, default width | 34,642 | 8,399 | 5,069 | missed by 43 ps |
+| `bk_noc`, 12x8 at 256 bits, router kept | 3,407,652 | 806,581 | 490,498 | met with 61 ps to spare |
+
+The router's latest path runs from the region unit's disabled flag through
+the region sideband to `side_o`. Before fault regions were added the router
+met the clock with 39 ps to spare by the same estimate. Place and route has
+not been run.
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Saturation throughput 0.160 against 0.30 | Measured with every source always offering. The initial beads permit ES only in row 0 and EN only in the top row, so eastbound traffic routes vertically first, and bead migration is not built. XY routing on the same router measured about 0.21 in a trial, and 0.25 at FIFO depth 16. The design review expected about 0.15 at depth 4 for this architecture. |
 | Harvest throughput 0.05 to 0.14 against 0.20 | Per enabled tile, on all eight fixed patterns. The beads stay at their initial positions, and the model's channel-load bound at those positions is already below 0.20 on every pattern. |
+| Deadlock around an FB-4 with regions above and below its east column | The model finds a ring of waits on a 6x10 mesh with tiles (3,0), (0,5), (2,5), (4,5) and (4,8) faulty, at the initial beads. No local rule fixes it. It is kept as an expected failure in `dv/model/test_regions.py`. The 5x5 proof of every pattern of up to three faults and the 12x8 harvest patterns are not affected. |
+| A mesh whose formation disables every tile | Specified (every packet is refused) but not tested. |
+| Router misses 480 MHz by 43 ps in the synthesis estimate | The region sideband toward `side_o` is logic after the region registers. Registering it changes the one-cycle exchange that the formation timers assume, so it was left for the next change to the region unit. |
 | Mutant M25 survives | Its reset value of the root's map step counter is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
 | Run-time retirement and its build option | Not built. `retire_req_i` is sampled at boot only. |
