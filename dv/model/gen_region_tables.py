@@ -28,15 +28,15 @@ NODE_RECORDS = 12
 NODE_CONN = 16
 NODE_DIGITS = 6
 
-# Bit positions of a record.hex word
+# Bit positions of a region_rec_t word, as bk_pkg packs it
 RECORD_REF_ROW = 0
 RECORD_EXT_NORTH = 4
 RECORD_EXT_SOUTH = 5
 RECORD_POS = 6
-RECORD_Y_HI = 10
-RECORD_X_HI = 14
-RECORD_Y_LO = 18
-RECORD_X_LO = 22
+RECORD_X_HI = 10
+RECORD_Y_HI = 14
+RECORD_X_LO = 18
+RECORD_Y_LO = 22
 RECORD_TYPE = 26
 RECORD_VALID = 30
 RECORD_DIGITS = 8
@@ -269,6 +269,7 @@ def node_word(pattern, node):
 
 
 def record_word(record):
+    """region_rec_t of one model record."""
     region = record.region
     word = 1 << RECORD_VALID
     word |= region.rtype << RECORD_TYPE

@@ -28,19 +28,6 @@ NODE_LEFT = 8
 NODE_RIGHT = 12
 NODE_DIGITS = 4
 
-# Bit positions of a region_rec_t word, as bk_pkg packs it
-REC_REF_ROW = 0
-REC_EXT_NORTH = 4
-REC_EXT_SOUTH = 5
-REC_POS = 6
-REC_HIGH_X = 10
-REC_HIGH_Y = 14
-REC_LOW_X = 18
-REC_LOW_Y = 22
-REC_TYPE = 26
-REC_VALID = 30
-REC_DIGITS = 8
-
 # Bit positions of a masks.hex word
 MASK_TURNS = 0
 MASK_ENABLED = 4
@@ -284,23 +271,6 @@ def region_node_words(region_map, state, node):
     return word, status
 
 
-def record_word(record):
-    """region_rec_t of one model record."""
-    region = record.region
-    word = 1 << REC_VALID
-    word |= region.rtype << REC_TYPE
-    word |= region.x_lo << REC_LOW_X
-    word |= region.y_lo << REC_LOW_Y
-    word |= region.x_hi << REC_HIGH_X
-    word |= region.y_hi << REC_HIGH_Y
-    word |= record.pos << REC_POS
-    word |= record.ext_south << REC_EXT_SOUTH
-    word |= record.ext_north << REC_EXT_NORTH
-    if record.ref_row is not None:
-        word |= record.ref_row << REC_REF_ROW
-    return word
-
-
 def write_region_tables(cols, rows, out_dir, faults=None, name=None):
     mesh = bk_model.Mesh(cols, rows)
     started = time.monotonic()
@@ -354,7 +324,7 @@ def write_region_tables(cols, rows, out_dir, faults=None, name=None):
             return 1
     records = []
     for node in mesh.nodes():
-        found = [record_word(record) for record in region_map.records.get(node, [])]
+        found = [gen_region_tables.record_word(record) for record in region_map.records.get(node, [])]
         records += found + [0] * (slots - len(found))
 
     # Write the tables
@@ -364,7 +334,7 @@ def write_region_tables(cols, rows, out_dir, faults=None, name=None):
         ("legal.hex", masks, 2),
         ("route.hex", routes, ROUTE_DIGITS),
         ("node.hex", nodes, NODE_DIGITS),
-        ("records.hex", records, REC_DIGITS),
+        ("records.hex", records, gen_region_tables.RECORD_DIGITS),
         ("masks.hex", statuses, MASK_DIGITS),
         ("region.hex", [cols, rows, slots, int.from_bytes(label, "big")], REGION_DIGITS),
     )
