@@ -81,6 +81,11 @@ tests, register header check, every test of `dv/tests.txt`, mutants) and
 `make elab` (synthesis lint of both builds: no latch, loop, undriven or
 multiply driven net). `.ci/run` installs what these need and calls `make ci`.
 `make synth` synthesizes the default mesh and `make synth-router` one router.
+
+`make test` holds 115 reference-model tests (two of them the exhaustive
+proofs, one an expected failure listed below), the register header check, 80
+simulation tests (71 pass, 9 throughput measurements are known issues) and
+the 30 mutants. `.ci/run` took 445 s on an 8-core machine.
 The tool bindings are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -91,7 +96,7 @@ The tool bindings are in `tools/` (see `tools/README.rst`).
 | Body flits at zero load | 1 per cycle | 1.000 (16-flit packet) | `make test` (`perf_long_packet`) |
 | Back-to-back 4-flit worms on one link, depth 4 | 1.0 flit per cycle | 1.000 | `make test` (`perf_line_rate_depth4`) |
 | Back-to-back 4-flit worms on one link, depth 2 | 0.5 flit per cycle | 0.500 | `make test` (`perf_line_rate_depth2`) |
-| Saturation throughput, uniform random, 4-flit packets, 12x8, 256 bits, no faults | 0.30 flits per node per cycle | 0.160 (missed) | `make test` (`perf_saturation`) |
+| Saturation throughput, uniform random, 4-flit packets, 12x8, 256 bits, no faults | 0.30 flits per node per cycle | 0.163 (missed) | `make test` (`perf_saturation`) |
 
 Throughput per enabled tile with 10 % of the tiles harvested (ten faulty
 tiles on the default mesh, fixed patterns `harvest-0` to `harvest-7`), target
@@ -118,16 +123,21 @@ the region sideband to `side_o`. Before fault regions were added the router
 met the clock with 39 ps to spare by the same estimate. Place and route has
 not been run.
 
+The 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, 15
+in control logic, spread over all seven units) run in `make test`: 27 are
+caught by their test, 2 are waived as equivalent with the reason in the table,
+and 1 survives (below).
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Saturation throughput 0.160 against 0.30 | Measured with every source always offering. The initial beads permit ES only in row 0 and EN only in the top row, so eastbound traffic routes vertically first, and bead migration is not built. XY routing on the same router measured about 0.21 in a trial, and 0.25 at FIFO depth 16. The design review expected about 0.15 at depth 4 for this architecture. |
+| Saturation throughput 0.163 against 0.30 | Measured with every source always offering. The initial beads permit ES only in row 0 and EN only in the top row, so eastbound traffic routes vertically first, and bead migration is not built. XY routing on the same router measured about 0.21 in a trial, and 0.25 at FIFO depth 16. The design review expected about 0.15 at depth 4 for this architecture. |
 | Harvest throughput 0.05 to 0.14 against 0.20 | Per enabled tile, on all eight fixed patterns. The beads stay at their initial positions, and the model's channel-load bound at those positions is already below 0.20 on every pattern. |
-| Deadlock around an FB-4 with regions above and below its east column | The model finds a ring of waits on a 6x10 mesh with tiles (3,0), (0,5), (2,5), (4,5) and (4,8) faulty, at the initial beads. No local rule fixes it. It is kept as an expected failure in `dv/model/test_regions.py`. The 5x5 proof of every pattern of up to three faults and the 12x8 harvest patterns are not affected. |
+| Deadlock around an FB-4 with regions above and below its east column | The model finds a ring of waits on a 6x10 mesh with tiles (3,0), (0,5), (2,5), (4,5) and (4,8) faulty, at the initial beads. No local rule fixes it. A mesh with such a pattern can hang. It is kept as an expected failure in `dv/model/test_regions.py`, and no top-level test covers it. The 5x5 proof of every pattern of up to three faults and the 12x8 harvest patterns are not affected. |
 | A mesh whose formation disables every tile | Specified (every packet is refused) but not tested. |
 | Router misses 480 MHz by 43 ps in the synthesis estimate | The region sideband toward `side_o` is logic after the region registers. Registering it changes the one-cycle exchange that the formation timers assume, so it was left for the next change to the region unit. |
-| Mutant M25 survives | Its reset value of the root's map step counter is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
+| Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
 | Run-time retirement and its build option | Not built. `retire_req_i` is sampled at boot only. |
 | Router register windows | Not built. Accesses end with `pslverr_o`. |
