@@ -32,7 +32,8 @@ absorbed.
 A rectangle that touches the north and the south edge but neither the west
 nor the east edge cuts the mesh in two, and so does one that touches the west
 and the east edge but neither the north nor the south edge. The side with
-fewer enabled tiles is then disabled (the east or the north side on a tie),
+fewer tiles, disabled ones included (so fewer columns or rows), is then
+disabled (the east or the north side on a tie),
 those tiles are reported as sacrificed, and the rules run again. This repeats
 until no rectangle cuts the mesh, so every pair of enabled tiles stays
 connected.

@@ -187,7 +187,7 @@ def _rectangles(mesh, disabled):
     return sorted(boxes)
 
 
-def _partition_side(mesh, disabled, box):
+def _partition_side(mesh, box):
     """Tiles to sacrifice when a rectangle cuts the mesh in two, else None."""
     x_lo, y_lo, x_hi, y_hi = box
     touched = edges_touched(mesh, *box)
@@ -200,10 +200,9 @@ def _partition_side(mesh, disabled, box):
     else:
         return None
 
-    # Give up the smaller side, east or north on a tie
-    near_count = sum(node not in disabled for node in near)
-    far_count = sum(node not in disabled for node in far)
-    return near if near_count < far_count else far
+    # Give up the side with fewer tiles, east or north on a tie. Disabled tiles
+    # count too, because a router has no count of the enabled ones.
+    return near if len(near) < len(far) else far
 
 
 @dataclass
@@ -237,7 +236,7 @@ def form(mesh, faulty, previous=()):
     # Cut at partitioning rectangles
     while True:
         for box in _rectangles(mesh, disabled):
-            side = _partition_side(mesh, disabled, box)
+            side = _partition_side(mesh, box)
             if side is not None:
                 sacrificed.update(node for node in side if node not in disabled)
                 disabled = _apply_rules(mesh, disabled | set(side))

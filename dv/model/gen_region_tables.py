@@ -47,57 +47,13 @@ FEED_RETIRE = 2
 FEED_BOTH = 3
 
 
-def partition_side(mesh, box):
-    """Tiles to sacrifice when a rectangle cuts the mesh in two, else None.
-
-    Every tile on each side counts, disabled or not, so the choice depends
-    only on where the rectangle lies. The smaller side goes, and the east or
-    north side on a tie.
-    """
-    x_lo, y_lo, x_hi, y_hi = box
-    touched = br.edges_touched(mesh, *box)
-    if {"N", "S"} <= touched and not touched & {"W", "E"}:
-        west = [mesh.index(x, y) for y in range(mesh.rows) for x in range(x_lo)]
-        east = [mesh.index(x, y) for y in range(mesh.rows) for x in range(x_hi + 1, mesh.cols)]
-        return west if len(west) < len(east) else east
-    if {"W", "E"} <= touched and not touched & {"N", "S"}:
-        south = [mesh.index(x, y) for y in range(y_lo) for x in range(mesh.cols)]
-        north = [mesh.index(x, y) for y in range(y_hi + 1, mesh.rows) for x in range(mesh.cols)]
-        return south if len(south) < len(north) else north
-    return None
-
-
-def form(mesh, faulty):
-    """Boot formation with the all-tiles partition rule."""
-    faulty = frozenset(faulty)
-    disabled = br._apply_rules(mesh, faulty)
-    sacrificed = set()
-
-    # Cut at each partitioning rectangle until none is left
-    while True:
-        for box in br._rectangles(mesh, disabled):
-            side = partition_side(mesh, box)
-            if side is not None:
-                sacrificed.update(node for node in side if node not in disabled)
-                disabled = br._apply_rules(mesh, disabled | set(side))
-                break
-        else:
-            break
-    if len(disabled) == mesh.tiles:
-        raise ValueError("every tile is disabled")
-
-    regions = [br.Region(*box, br.classify(mesh, *box)) for box in br._rectangles(mesh, disabled)]
-    absorbed = frozenset(disabled) - faulty - frozenset(sacrificed)
-    return br.Formation(mesh, faulty, frozenset(), frozenset(disabled), absorbed, frozenset(sacrificed), regions)
-
-
 class Pattern:
     def __init__(self, name, mesh, feeds, expect=None):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
         self.expect = expect
-        self.formation = form(mesh, self.feeds)
+        self.formation = br.form(mesh, self.feeds)
         self.region_map = br.RegionMap(self.formation)
 
     def describe(self):
@@ -221,7 +177,7 @@ def random_patterns(mesh):
         rng = random.Random(br.seed_of(name))
         faults = rng.sample(range(mesh.tiles), rng.randint(1, RANDOM_MAX_FAULTS))
         try:
-            form(mesh, faults)
+            br.form(mesh, faults)
         except ValueError:
             print(f"gen_region_tables: {name} disables every tile, skipped")
             continue
