@@ -138,7 +138,7 @@ First review
      - Lint and synthesis lint at 3x3 and 64 bits plus the default top once,
        functional tests on 4x4 at 64 bits, one operating point per target on
        the default mesh with ``$urandom``, router coordinates as ports.
-     - CI run time in the README (543 s on 8 cores).
+     - CI run time in the README (under ten minutes on 8 cores).
 
 Second review
 -------------

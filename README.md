@@ -85,7 +85,7 @@ multiply driven net). `.ci/run` installs what these need and calls `make ci`.
 `make test` holds 115 reference-model tests (two of them the exhaustive
 proofs, one an expected failure listed below), the register header check, 80
 simulation tests (71 pass, 9 throughput measurements are known issues) and
-the 30 mutants. `.ci/run` took 543 s on an 8-core machine.
+the 30 mutants. `.ci/run` took 543 s and 590 s in two runs on an 8-core machine.
 The tool bindings are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
