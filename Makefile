@@ -4,6 +4,7 @@ SHELL      := /bin/bash
 PYTHON     ?= python3
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
+BUILD_TMP_FMT = $(BUILD)/format.sv.tmp
 
 RTL_DIR    := rtl
 NOC_LIST   := $(RTL_DIR)/bk_noc.f
@@ -24,14 +25,31 @@ PARAMS_default := COLS=12 ROWS=8 FLIT_W=256 FIFO_DEPTH=4
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-sim test-regs mutants elab clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean
 
 all: ci
 
 # The checks that every change must pass
 ci: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-format lint-verilator lint-slang
+
+# Every SystemVerilog file of the project, formatted with one flags file
+FORMAT_FLAGS := lint/verible.flags
+SV_FILES     := $(sort $(wildcard rtl/*.sv dv/*/*.sv dv/*/*/*.sv))
+
+lint-format:
+	@test -n "$(SV_FILES)" || { echo "lint: no SystemVerilog files found"; exit 1; }
+	@mkdir -p $(BUILD)
+	@echo "lint: format check of $(words $(SV_FILES)) files against $(FORMAT_FLAGS)"
+	@bad=0; for f in $(SV_FILES); do \
+	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) $$f > $(BUILD_TMP_FMT) 2>&1 \
+	    || { echo "lint: formatter failed on $$f"; cat $(BUILD_TMP_FMT); bad=1; continue; }; \
+	  cmp -s $(BUILD_TMP_FMT) $$f || { echo "lint: $$f differs from its formatted text (make format)"; bad=1; }; \
+	done; rm -f $(BUILD_TMP_FMT); test $$bad = 0
+
+format:
+	@verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(SV_FILES)
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))

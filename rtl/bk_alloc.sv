@@ -3,14 +3,14 @@
 module bk_alloc
   import bk_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  req_i,
-  input  logic [NUM_PORTS-1:0]                 req_next_i,
-  input  logic [NUM_PORTS-1:0]                 tail_pop_i,
-  output logic [NUM_PORTS-1:0]                 grant_o,
-  output logic [NUM_PORTS-1:0]                 in_locked_o,
-  output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]  lock_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] req_i,
+  input  logic [NUM_PORTS-1:0]                req_next_i,
+  input  logic [NUM_PORTS-1:0]                tail_pop_i,
+  output logic [NUM_PORTS-1:0]                grant_o,
+  output logic [NUM_PORTS-1:0]                in_locked_o,
+  output logic [NUM_PORTS-1:0][NUM_PORTS-1:0] lock_o
 );
 
   typedef logic [NUM_PORTS-1:0] port_set_t;
@@ -42,8 +42,8 @@ module bk_alloc
   port_set_t                 out_free;
   logic                      local_request;
   logic                      local_urgent;
-  logic [WAIT_W-1:0]         wait_d;
-  logic [WAIT_W-1:0]         wait_q;
+  logic      [   WAIT_W-1:0] wait_d;
+  logic      [   WAIT_W-1:0] wait_q;
 
   // Lowest set bit
   function automatic port_set_t first_one(input port_set_t bits);
@@ -93,13 +93,13 @@ module bk_alloc
     port_set_t grant_mesh;
     logic      local_yields;
 
-    assign req_mesh   = req_col[out] & MESH_PORTS;
-    assign ahead_all  = req_col[out] & ahead_q[out];
-    assign ahead_mesh = req_mesh & ahead_q[out];
+    assign req_mesh       = req_col[out] & MESH_PORTS;
+    assign ahead_all      = req_col[out] & ahead_q[out];
+    assign ahead_mesh     = req_mesh & ahead_q[out];
 
     // Arbitrate with and without the local input in parallel to keep the yield off the chain
-    assign grant_all  = (ahead_all != '0) ? first_one(ahead_all) : first_one(req_col[out]);
-    assign grant_mesh = (ahead_mesh != '0) ? first_one(ahead_mesh) : first_one(req_mesh);
+    assign grant_all      = (ahead_all != '0) ? first_one(ahead_all) : first_one(req_col[out]);
+    assign grant_mesh     = (ahead_mesh != '0) ? first_one(ahead_mesh) : first_one(req_mesh);
 
     // Hold back the local input while a mesh input wants the same output
     assign local_yields   = !local_urgent && (req_mesh != '0);
@@ -208,8 +208,13 @@ module bk_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_col[port][LOCAL] && !local_urgent |-> ((req_col[port] & MESH_PORTS) == '0))
     else
-      $error("bk_alloc: output %0d granted to the local input over mesh requests %b", port,
-             $sampled(req_col[port]) & MESH_PORTS);
+      $error(
+          "bk_alloc: output %0d granted to the local input over mesh requests %b",
+          port,
+          $sampled(
+              req_col[port]
+          ) & MESH_PORTS
+      );
   end
 
   a_wait_range :
@@ -217,10 +222,10 @@ module bk_alloc
   else $error("bk_alloc: local wait count %0d above %0d", $sampled(wait_q), LOCAL_WAIT);
 
   // Track the local input's losses on its current choice, which restart on a grant or a new choice
-  port_set_t         local_choice_q;
-  logic [LOSS_W-1:0] local_losses;
-  logic [LOSS_W-1:0] local_losses_d;
-  logic [LOSS_W-1:0] local_losses_q;
+  port_set_t              local_choice_q;
+  logic      [LOSS_W-1:0] local_losses;
+  logic      [LOSS_W-1:0] local_losses_d;
+  logic      [LOSS_W-1:0] local_losses_q;
 
   assign local_losses = (req_i[LOCAL] == local_choice_q) ? local_losses_q : '0;
 
@@ -248,7 +253,15 @@ module bk_alloc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     local_request && local_losses >= LOSS_W'(LOCAL_BOUND) |-> grant_o[LOCAL])
   else
-    $error("bk_alloc: local request for output %b lost %0d grants, bound %0d",
-           $sampled(req_i[LOCAL]), $sampled(local_losses) + 1, LOCAL_BOUND);
+    $error(
+        "bk_alloc: local request for output %b lost %0d grants, bound %0d",
+        $sampled(
+            req_i[LOCAL]
+        ),
+        $sampled(
+            local_losses
+        ) + 1,
+        LOCAL_BOUND
+    );
 
 endmodule

@@ -8,20 +8,20 @@ module bk_epoch_root
   parameter int unsigned FLIT_W     = 256,
   parameter int unsigned FIFO_DEPTH = 4
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic [APB_ADDR_W-1:0]   paddr_i,
-  input  logic                    psel_i,
-  input  logic                    penable_i,
-  input  logic                    pwrite_i,
-  input  logic [APB_DATA_W-1:0]   pwdata_i,
-  input  logic [APB_DATA_W/8-1:0] pstrb_i,
-  input  logic [2:0]              pprot_i,
-  output logic [APB_DATA_W-1:0]   prdata_o,
-  output logic                    pready_o,
-  output logic                    pslverr_o,
-  output tree_down_t              tree_down_o,
-  input  tree_up_t                tree_up_i
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic       [  APB_ADDR_W-1:0] paddr_i,
+  input  logic                          psel_i,
+  input  logic                          penable_i,
+  input  logic                          pwrite_i,
+  input  logic       [  APB_DATA_W-1:0] pwdata_i,
+  input  logic       [APB_DATA_W/8-1:0] pstrb_i,
+  input  logic       [             2:0] pprot_i,
+  output logic       [  APB_DATA_W-1:0] prdata_o,
+  output logic                          pready_o,
+  output logic                          pslverr_o,
+  output tree_down_t                    tree_down_o,
+  input  tree_up_t                      tree_up_i
 );
 
   // Size the stable window and the poll spacing to two passes of the reduction
@@ -69,45 +69,45 @@ module bk_epoch_root
   } global_reg_e;
 
   // Sequencer state
-  epoch_phase_e              phase_q;
-  epoch_phase_e              phase_d;
-  logic [WAIT_W-1:0]         wait_q;
-  logic [WAIT_W-1:0]         wait_d;
-  tree_down_t                tree_down_q;
-  tree_down_t                tree_down_d;
-  logic [GAP_W-1:0]          gap_q;
-  logic [GAP_W-1:0]          gap_d;
-  logic                      pending_q;
-  logic                      pending_d;
-  logic [1:0]                quiet_polls_q;
-  logic [1:0]                quiet_polls_d;
-  logic [1:0]                quiet_polls;
-  logic [STEP_W-1:0]         step_q;
-  logic [STEP_W-1:0]         step_d;
-  logic [WORD_INDEX_W-1:0]   word_q;
-  logic [WORD_INDEX_W-1:0]   word_d;
-  logic [TREE_DATA_W-1:0]    gather_q;
-  logic [TREE_DATA_W-1:0]    gather_d;
-  logic [PHASE_CYCLES_W-1:0] phase_cycles_q;
-  logic [PHASE_CYCLES_W-1:0] phase_cycles_d;
-  logic                      timeout_q;
-  logic                      timeout_d;
+  epoch_phase_e                      phase_q;
+  epoch_phase_e                      phase_d;
+  logic         [        WAIT_W-1:0] wait_q;
+  logic         [        WAIT_W-1:0] wait_d;
+  tree_down_t                        tree_down_q;
+  tree_down_t                        tree_down_d;
+  logic         [         GAP_W-1:0] gap_q;
+  logic         [         GAP_W-1:0] gap_d;
+  logic                              pending_q;
+  logic                              pending_d;
+  logic         [               1:0] quiet_polls_q;
+  logic         [               1:0] quiet_polls_d;
+  logic         [               1:0] quiet_polls;
+  logic         [        STEP_W-1:0] step_q;
+  logic         [        STEP_W-1:0] step_d;
+  logic         [  WORD_INDEX_W-1:0] word_q;
+  logic         [  WORD_INDEX_W-1:0] word_d;
+  logic         [   TREE_DATA_W-1:0] gather_q;
+  logic         [   TREE_DATA_W-1:0] gather_d;
+  logic         [PHASE_CYCLES_W-1:0] phase_cycles_q;
+  logic         [PHASE_CYCLES_W-1:0] phase_cycles_d;
+  logic                              timeout_q;
+  logic                              timeout_d;
 
   // APB state
-  logic [WINDOW_W-1:0] window;
-  logic [WORD_W-1:0]   word;
-  global_reg_e         reg_sel;
-  logic                decode_error;
-  logic [APB_DATA_W-1:0] build0;
-  logic [APB_DATA_W-1:0] build1;
-  logic [APB_DATA_W-1:0] epoch;
-  logic [APB_DATA_W-1:0] read_value;
-  logic [APB_DATA_W-1:0] scratch_q;
-  logic                scratch_write;
-  logic                pready_q;
-  logic                pready_d;
-  logic                pslverr_q;
-  logic [APB_DATA_W-1:0] prdata_q;
+  logic         [      WINDOW_W-1:0] window;
+  logic         [        WORD_W-1:0] word;
+  global_reg_e                       reg_sel;
+  logic                              decode_error;
+  logic         [    APB_DATA_W-1:0] build0;
+  logic         [    APB_DATA_W-1:0] build1;
+  logic         [    APB_DATA_W-1:0] epoch;
+  logic         [    APB_DATA_W-1:0] read_value;
+  logic         [    APB_DATA_W-1:0] scratch_q;
+  logic                              scratch_write;
+  logic                              pready_q;
+  logic                              pready_d;
+  logic                              pslverr_q;
+  logic         [    APB_DATA_W-1:0] prdata_q;
 
   // Next boot phase
   function automatic epoch_phase_e next_phase(input epoch_phase_e phase);
@@ -254,8 +254,8 @@ module bk_epoch_root
   assign tree_down_o = tree_down_q;
 
   // Decode the global window
-  assign window = paddr_i[APB_ADDR_W-1-:WINDOW_W];
-  assign word   = paddr_i[OFFSET_W-1:WORD_LSB];
+  assign window      = paddr_i[APB_ADDR_W-1-:WINDOW_W];
+  assign word        = paddr_i[OFFSET_W-1:WORD_LSB];
 
   always_comb begin
     reg_sel = REG_NONE;
@@ -275,15 +275,15 @@ module bk_epoch_root
 
   // Assemble the read-only registers
   always_comb begin
-    build0        = '0;
-    build0[4:0]   = 5'(COLS);
-    build0[12:8]  = 5'(ROWS);
-    build0[20:16] = 5'(FIFO_DEPTH);
+    build0                   = '0;
+    build0[4:0]              = 5'(COLS);
+    build0[12:8]             = 5'(ROWS);
+    build0[20:16]            = 5'(FIFO_DEPTH);
 
-    build1        = '0;
-    build1[9:0]   = 10'(FLIT_W);
-    build1[20:16] = 5'(MAX_LEN);
-    build1[27:24] = 4'(REGION_RECORDS);
+    build1                   = '0;
+    build1[9:0]              = 10'(FLIT_W);
+    build1[20:16]            = 5'(MAX_LEN);
+    build1[27:24]            = 4'(REGION_RECORDS);
 
     epoch                    = '0;
     epoch[3:0]               = phase_q;
@@ -320,9 +320,9 @@ module bk_epoch_root
     end
   end
 
-  assign pready_o  = pready_q;
-  assign pslverr_o = pslverr_q;
-  assign prdata_o  = prdata_q;
+  assign pready_o      = pready_q;
+  assign pslverr_o     = pslverr_q;
+  assign prdata_o      = prdata_q;
 
   // Write the scratch register per byte
   assign scratch_write = psel_i && penable_i && pready_q && pwrite_i && reg_sel == REG_SCRATCH;
@@ -361,14 +361,23 @@ module bk_epoch_root
   else $error("bk_epoch_root: penable without psel");
 
   a_access_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i |-> $past(psel_i && (!penable_i || !pready_o)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $past(
+      psel_i && (!penable_i || !pready_o)
+  ))
   else $error("bk_epoch_root: access phase without a setup phase");
 
   a_access_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pstrb_i)
-      && $stable(pprot_i) && (!pwrite_i || $stable(pwdata_i)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pstrb_i
+  ) && $stable(
+      pprot_i
+  ) && (!pwrite_i || $stable(
+      pwdata_i
+  )))
   else $error("bk_epoch_root: address or controls changed during the access");
 
   a_ready_in_access :
@@ -376,8 +385,9 @@ module bk_epoch_root
   else $error("bk_epoch_root: pready outside an access phase");
 
   a_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && !penable_i && $past(rst_ni) |=> pready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i && $past(
+      rst_ni
+  ) |=> pready_o)
   else $error("bk_epoch_root: wait state on a global window access");
 
   a_error_with_ready :
@@ -391,20 +401,28 @@ module bk_epoch_root
 
   // Sequencer
   a_phase_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q != $past(phase_q) |-> phase_q == next_phase($past(phase_q)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
+      phase_q
+  ) |-> phase_q == next_phase(
+      $past(phase_q)
+  ))
   else $error("bk_epoch_root: phase %0d follows phase %0d", phase_q, $past(phase_q));
 
   a_phase_announced :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q != $past(phase_q) && phase_q inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP}
-      |-> tree_down_o.cmd == TREE_PHASE && tree_down_o.arg == 8'(phase_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
+      phase_q
+  ) && phase_q inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP} |->
+      tree_down_o.cmd == TREE_PHASE && tree_down_o.arg == 8'(phase_q))
   else $error("bk_epoch_root: phase %0d entered without its command", phase_q);
 
   a_phase_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q != $past(phase_q) && $past(phase_q) inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND}
-      |-> $past(pending_q && tree_up_i.stable && quiet_polls_q == 2'd1))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
+      phase_q
+  ) && $past(
+      phase_q
+  ) inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND} |-> $past(
+      pending_q && tree_up_i.stable && quiet_polls_q == 2'd1
+  ))
   else $error("bk_epoch_root: phase %0d left without two quiet polls", $past(phase_q));
 
   a_boot_window :
@@ -424,7 +442,9 @@ module bk_epoch_root
 
   a_resume_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tree_down_o.cmd == TREE_RESUME |-> phase_q == PHASE_RUN && $past(phase_q == PHASE_RESUME))
+    tree_down_o.cmd == TREE_RESUME |-> phase_q == PHASE_RUN && $past(
+      phase_q == PHASE_RESUME
+  ))
   else $error("bk_epoch_root: resume sent outside the resume phase");
 
   a_timeout_held :

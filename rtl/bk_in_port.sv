@@ -7,22 +7,22 @@ module bk_in_port
   parameter int unsigned FIFO_DEPTH = 4,
   parameter port_e       IN_PORT    = PORT_NORTH
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 enable_i,
-  input  link_ctl_t            wr_ctl_i,
-  input  logic [FLIT_W-1:0]    wr_data_i,
-  input  route_t               wr_route_i,
-  output logic                 credit_o,
-  input  logic                 locked_i,
-  input  logic                 pop_i,
-  output link_ctl_t            head_ctl_o,
-  output logic [FLIT_W-1:0]    head_data_o,
-  output logic                 ra_valid_o,
-  output logic                 ra_next_o,
-  output route_t               ra_route_o,
-  output logic [NUM_TURNS-1:0] turn_cand_o,
-  output logic                 empty_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      enable_i,
+  input  link_ctl_t                 wr_ctl_i,
+  input  logic      [   FLIT_W-1:0] wr_data_i,
+  input  route_t                    wr_route_i,
+  output logic                      credit_o,
+  input  logic                      locked_i,
+  input  logic                      pop_i,
+  output link_ctl_t                 head_ctl_o,
+  output logic      [   FLIT_W-1:0] head_data_o,
+  output logic                      ra_valid_o,
+  output logic                      ra_next_o,
+  output route_t                    ra_route_o,
+  output logic      [NUM_TURNS-1:0] turn_cand_o,
+  output logic                      empty_o
 );
 
   localparam int unsigned MIN_DEPTH = 2;
@@ -170,7 +170,7 @@ module bk_in_port
     end
   end
 
-  assign credit_o = credit_q;
+  assign credit_o   = credit_q;
 
   // Show the front entry
   assign head_ctl_o = '{valid: valid_q[0], head: head_q[0], tail: tail_q[0]};
@@ -231,41 +231,47 @@ module bk_in_port
   end
 
   // Assertions
-  a_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> !full)
-    else $error("bk_in_port %0d: write into a full FIFO", IN_PORT);
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> !full)
+  else $error("bk_in_port %0d: write into a full FIFO", IN_PORT);
 
-  a_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_q[0])
-    else $error("bk_in_port %0d: pop of an empty FIFO", IN_PORT);
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> valid_q[0])
+  else $error("bk_in_port %0d: pop of an empty FIFO", IN_PORT);
 
-  a_head_outside_worm: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write && wr_ctl_i.head |-> !worm_open_q)
-    else $error("bk_in_port %0d: head written inside an open worm", IN_PORT);
+  a_head_outside_worm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write && wr_ctl_i.head |-> !worm_open_q)
+  else $error("bk_in_port %0d: head written inside an open worm", IN_PORT);
 
-  a_body_inside_worm: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write && !wr_ctl_i.head |-> worm_open_q)
-    else $error("bk_in_port %0d: body or tail written outside a worm", IN_PORT);
+  a_body_inside_worm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write && !wr_ctl_i.head |-> worm_open_q)
+  else $error("bk_in_port %0d: body or tail written outside a worm", IN_PORT);
 
-  a_valid_thermometer: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (valid_q & (valid_q + 1'b1)) == '0)
-    else $error("bk_in_port %0d: occupancy vector has a hole", IN_PORT);
+  a_valid_thermometer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & (valid_q + 1'b1)) == '0)
+  else $error("bk_in_port %0d: occupancy vector has a hole", IN_PORT);
 
-  a_ptr_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot(wr_ptr_q) && $onehot(rd_ptr_q))
-    else $error("bk_in_port %0d: payload pointer not one-hot", IN_PORT);
+  a_ptr_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(wr_ptr_q) && $onehot(rd_ptr_q))
+  else $error("bk_in_port %0d: payload pointer not one-hot", IN_PORT);
 
-  a_ptr_match: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ptr_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_ptr_q == rd_ptr_q) == (!valid_q[0] || full))
-    else $error("bk_in_port %0d: payload pointers disagree with the occupancy", IN_PORT);
+  else $error("bk_in_port %0d: payload pointers disagree with the occupancy", IN_PORT);
 
-  a_pop_locked: assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> locked_i)
-    else $error("bk_in_port %0d: pop without a lock", IN_PORT);
+  a_pop_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> locked_i)
+  else $error("bk_in_port %0d: pop without a lock", IN_PORT);
 
-  a_unlocked_front_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !locked_i && valid_q[0] |-> head_q[0])
-    else $error("bk_in_port %0d: unlocked input with a body flit at the front", IN_PORT);
+  a_unlocked_front_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !locked_i && valid_q[0] |-> head_q[0])
+  else $error("bk_in_port %0d: unlocked input with a body flit at the front", IN_PORT);
 
-  a_ctl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({wr_ctl_i.valid, enable_i, pop_i, locked_i}))
-    else $error("bk_in_port %0d: unknown control input", IN_PORT);
+  a_ctl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {wr_ctl_i.valid, enable_i, pop_i, locked_i}
+  ))
+  else $error("bk_in_port %0d: unknown control input", IN_PORT);
 
 endmodule

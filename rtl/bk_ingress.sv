@@ -3,29 +3,29 @@
 module bk_ingress
   import bk_pkg::*;
 #(
-  parameter int unsigned  COLS       = 12,
-  parameter int unsigned  ROWS       = 8,
-  parameter int unsigned  FLIT_W     = 256,
-  parameter int unsigned  FIFO_DEPTH = 4,
+  parameter  int unsigned COLS       = 12,
+  parameter  int unsigned ROWS       = 8,
+  parameter  int unsigned FLIT_W     = 256,
+  parameter  int unsigned FIFO_DEPTH = 4,
   localparam int unsigned COUNT_W    = 16
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  coord_t                    coord_i,
-  input  logic                      open_i,
-  input  logic                      enabled_i,
-  input  logic [ROWS-1:0][COLS-1:0] disabled_map_i,
-  input  logic                      inj_tvalid_i,
-  output logic                      inj_tready_o,
-  input  logic [FLIT_W-1:0]         inj_tdata_i,
-  input  logic                      inj_tlast_i,
-  output logic                      err_valid_o,
-  input  logic                      err_ready_i,
-  output err_resp_t                 err_data_o,
-  output link_ctl_t                 loc_ctl_o,
-  output logic [FLIT_W-1:0]         loc_data_o,
-  input  logic                      loc_credit_i,
-  output logic [COUNT_W-1:0]        mismatch_count_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  coord_t                            coord_i,
+  input  logic                              open_i,
+  input  logic                              enabled_i,
+  input  logic      [   ROWS-1:0][COLS-1:0] disabled_map_i,
+  input  logic                              inj_tvalid_i,
+  output logic                              inj_tready_o,
+  input  logic      [ FLIT_W-1:0]           inj_tdata_i,
+  input  logic                              inj_tlast_i,
+  output logic                              err_valid_o,
+  input  logic                              err_ready_i,
+  output err_resp_t                         err_data_o,
+  output link_ctl_t                         loc_ctl_o,
+  output logic      [ FLIT_W-1:0]           loc_data_o,
+  input  logic                              loc_credit_i,
+  output logic      [COUNT_W-1:0]           mismatch_count_o
 );
 
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
@@ -39,58 +39,58 @@ module bk_ingress
   } beat_kind_e;
 
   // Beat registers
-  logic                front_valid_q;
-  logic                front_valid_d;
-  logic [FLIT_W-1:0]   front_data_q;
-  logic                front_last_q;
-  logic                skid_valid_q;
-  logic                skid_valid_d;
-  logic [FLIT_W-1:0]   skid_data_q;
-  logic                skid_last_q;
-  logic                ready_q;
-  logic                ready_d;
-  logic                in_packet_q;
-  logic                in_packet_d;
-  logic                accept;
-  logic                load_front;
+  logic                                    front_valid_q;
+  logic                                    front_valid_d;
+  logic       [  FLIT_W-1:0]               front_data_q;
+  logic                                    front_last_q;
+  logic                                    skid_valid_q;
+  logic                                    skid_valid_d;
+  logic       [  FLIT_W-1:0]               skid_data_q;
+  logic                                    skid_last_q;
+  logic                                    ready_q;
+  logic                                    ready_d;
+  logic                                    in_packet_q;
+  logic                                    in_packet_d;
+  logic                                    accept;
+  logic                                    load_front;
 
   // Packet state
-  beat_kind_e          kind_q;
-  beat_kind_e          kind_d;
-  logic [LEN_W-1:0]    remain_q;
-  logic [LEN_W-1:0]    remain_d;
-  head_t               head_q;
+  beat_kind_e                              kind_q;
+  beat_kind_e                              kind_d;
+  logic       [   LEN_W-1:0]               remain_q;
+  logic       [   LEN_W-1:0]               remain_d;
+  head_t                                   head_q;
 
   // Disabled map padded to the coordinate range
-  logic [MAX_ROWS-1:0][MAX_COLS-1:0] map_full;
+  logic       [MAX_ROWS-1:0][MAX_COLS-1:0] map_full;
 
   // Beat decisions
-  logic                dst_disabled;
-  head_t               front_head;
-  head_t               forward_head;
-  logic                is_head;
-  err_code_e           refuse_code;
-  logic                at_len;
-  logic                tail;
-  logic                mismatch;
-  logic                credit_ok;
-  logic                err_free;
-  logic                send;
-  logic                refuse;
-  logic                drop;
-  logic                consume;
-  logic                err_write;
+  logic                                    dst_disabled;
+  head_t                                   front_head;
+  head_t                                   forward_head;
+  logic                                    is_head;
+  err_code_e                               refuse_code;
+  logic                                    at_len;
+  logic                                    tail;
+  logic                                    mismatch;
+  logic                                    credit_ok;
+  logic                                    err_free;
+  logic                                    send;
+  logic                                    refuse;
+  logic                                    drop;
+  logic                                    consume;
+  logic                                    err_write;
 
   // Outputs and counters
-  logic [CREDIT_W-1:0] credit_q;
-  logic [CREDIT_W-1:0] credit_d;
-  link_ctl_t           loc_ctl_q;
-  link_ctl_t           loc_ctl_d;
-  logic [FLIT_W-1:0]   loc_data_q;
-  logic                err_valid_q;
-  logic                err_valid_d;
-  err_resp_t           err_data_q;
-  logic [COUNT_W-1:0]  mismatch_q;
+  logic       [CREDIT_W-1:0]               credit_q;
+  logic       [CREDIT_W-1:0]               credit_d;
+  link_ctl_t                               loc_ctl_q;
+  link_ctl_t                               loc_ctl_d;
+  logic       [  FLIT_W-1:0]               loc_data_q;
+  logic                                    err_valid_q;
+  logic                                    err_valid_d;
+  err_resp_t                               err_data_q;
+  logic       [ COUNT_W-1:0]               mismatch_q;
 
   // Check the head in the front register
   assign front_head = head_t'(front_data_q[HEAD_W-1:0]);
@@ -121,9 +121,9 @@ module bk_ingress
   end
 
   // Find the end of the worm
-  assign at_len   = is_head ? (front_head.len == LEN_W'(1'b1)) : (remain_q == LEN_W'(1'b1));
-  assign tail     = at_len || front_last_q;
-  assign mismatch = at_len != front_last_q;
+  assign at_len    = is_head ? (front_head.len == LEN_W'(1'b1)) : (remain_q == LEN_W'(1'b1));
+  assign tail      = at_len || front_last_q;
+  assign mismatch  = at_len != front_last_q;
 
   // Decide what happens to the front beat
   assign credit_ok = (credit_q != '0) || loc_credit_i;
@@ -249,7 +249,7 @@ module bk_ingress
   assign inj_tready_o = ready_q;
 
   // Count local FIFO credits
-  assign credit_d = credit_q - CREDIT_W'(send) + CREDIT_W'(loc_credit_i);
+  assign credit_d     = credit_q - CREDIT_W'(send) + CREDIT_W'(loc_credit_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,8 +281,8 @@ module bk_ingress
     end
   end
 
-  assign loc_ctl_o  = loc_ctl_q;
-  assign loc_data_o = loc_data_q;
+  assign loc_ctl_o   = loc_ctl_q;
+  assign loc_data_o  = loc_data_q;
 
   // Hold one error response
   assign err_valid_d = err_write || (err_valid_q && !err_ready_i);
@@ -331,7 +331,9 @@ module bk_ingress
   // Assertions
   a_err_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    err_valid_o && !err_ready_i |=> err_valid_o && $stable(err_data_o))
+    err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_data_o
+  ))
   else $error("bk_ingress: error response changed while waiting");
 
   a_err_slot :
@@ -340,12 +342,17 @@ module bk_ingress
 
   a_inj_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inj_tvalid_i && !inj_tready_o |=> inj_tvalid_i && $stable(inj_tdata_i) && $stable(inj_tlast_i))
+    inj_tvalid_i && !inj_tready_o |=> inj_tvalid_i && $stable(
+      inj_tdata_i
+  ) && $stable(
+      inj_tlast_i
+  ))
   else $error("bk_ingress: injection beat withdrawn or changed before it was taken");
 
   a_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !open_i && !in_packet_q && !$past(open_i) |-> !inj_tready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !open_i && !in_packet_q && !$past(
+      open_i
+  ) |-> !inj_tready_o)
   else $error("bk_ingress: ready for a new packet while closed");
 
   a_held_head :
@@ -382,8 +389,12 @@ module bk_ingress
 
   a_dst_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send && is_head |-> !dst_disabled)
-  else $error("bk_ingress: packet for disabled tile (%0d,%0d) entered the network",
-               front_head.dst.x, front_head.dst.y);
+  else
+    $error(
+        "bk_ingress: packet for disabled tile (%0d,%0d) entered the network",
+        front_head.dst.x,
+        front_head.dst.y
+    );
 
   a_src_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send |-> enabled_i)

@@ -3,10 +3,10 @@
 module bk_lfsr
   import bk_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  coord_t     coord_i,
-  output logic [NUM_PORTS-1:0] tie_o
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  coord_t                 coord_i,
+  output logic   [NUM_PORTS-1:0] tie_o
 );
 
   logic [7:0] state_q;
@@ -26,7 +26,9 @@ module bk_lfsr
   // Mix in the coordinates so that neighbors decorrelate
   assign tie_o = state_q[NUM_PORTS-1:0] ^ {1'b0, coord_i.x} ^ {coord_i.y, 1'b0};
 
-  a_never_zero: assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != '0)
-    else $error("bk_lfsr: stuck at zero");
+  a_never_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != '0)
+  else $error("bk_lfsr: stuck at zero");
 
 endmodule
+

@@ -3,38 +3,38 @@
 module bk_noc
   import bk_pkg::*;
 #(
-  parameter int unsigned COLS       = 12,
-  parameter int unsigned ROWS       = 8,
-  parameter int unsigned FLIT_W     = 256,
-  parameter int unsigned FIFO_DEPTH = 4,
-  localparam int unsigned TILES     = COLS * ROWS
+  parameter  int unsigned COLS       = 12,
+  parameter  int unsigned ROWS       = 8,
+  parameter  int unsigned FLIT_W     = 256,
+  parameter  int unsigned FIFO_DEPTH = 4,
+  localparam int unsigned TILES      = COLS * ROWS
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic      [TILES-1:0]             inj_tvalid_i,
-  output logic      [TILES-1:0]             inj_tready_o,
-  input  logic      [TILES-1:0][FLIT_W-1:0] inj_tdata_i,
-  input  logic      [TILES-1:0]             inj_tlast_i,
-  output logic      [TILES-1:0]             ej_tvalid_o,
-  input  logic      [TILES-1:0]             ej_tready_i,
-  output logic      [TILES-1:0][FLIT_W-1:0] ej_tdata_o,
-  output logic      [TILES-1:0]             ej_tlast_o,
-  output logic      [TILES-1:0]             err_valid_o,
-  input  logic      [TILES-1:0]             err_ready_i,
-  output err_resp_t [TILES-1:0]             err_data_o,
-  input  logic      [TILES-1:0]             harvest_i,
-  input  logic      [TILES-1:0]             retire_req_i,
-  output logic      [TILES-1:0]             retire_ack_o,
-  input  logic      [APB_ADDR_W-1:0]        paddr_i,
-  input  logic                              psel_i,
-  input  logic                              penable_i,
-  input  logic                              pwrite_i,
-  input  logic      [APB_DATA_W-1:0]        pwdata_i,
-  input  logic      [APB_DATA_W/8-1:0]      pstrb_i,
-  input  logic      [2:0]                   pprot_i,
-  output logic      [APB_DATA_W-1:0]        prdata_o,
-  output logic                              pready_o,
-  output logic                              pslverr_o
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  logic      [       TILES-1:0]             inj_tvalid_i,
+  output logic      [       TILES-1:0]             inj_tready_o,
+  input  logic      [       TILES-1:0][FLIT_W-1:0] inj_tdata_i,
+  input  logic      [       TILES-1:0]             inj_tlast_i,
+  output logic      [       TILES-1:0]             ej_tvalid_o,
+  input  logic      [       TILES-1:0]             ej_tready_i,
+  output logic      [       TILES-1:0][FLIT_W-1:0] ej_tdata_o,
+  output logic      [       TILES-1:0]             ej_tlast_o,
+  output logic      [       TILES-1:0]             err_valid_o,
+  input  logic      [       TILES-1:0]             err_ready_i,
+  output err_resp_t [       TILES-1:0]             err_data_o,
+  input  logic      [       TILES-1:0]             harvest_i,
+  input  logic      [       TILES-1:0]             retire_req_i,
+  output logic      [       TILES-1:0]             retire_ack_o,
+  input  logic      [  APB_ADDR_W-1:0]             paddr_i,
+  input  logic                                     psel_i,
+  input  logic                                     penable_i,
+  input  logic                                     pwrite_i,
+  input  logic      [  APB_DATA_W-1:0]             pwdata_i,
+  input  logic      [APB_DATA_W/8-1:0]             pstrb_i,
+  input  logic      [             2:0]             pprot_i,
+  output logic      [  APB_DATA_W-1:0]             prdata_o,
+  output logic                                     pready_o,
+  output logic                                     pslverr_o
 );
 
   // Parameter range
@@ -48,7 +48,7 @@ module bk_noc
     $error("bk_noc: FIFO_DEPTH must lie in 2 to 16");
   end
 
-  logic rst_n;
+  logic                                             rst_n;
 
   link_ctl_t  [TILES-1:0][NUM_DIRS-1:0]             link_in_ctl;
   logic       [TILES-1:0][NUM_DIRS-1:0][FLIT_W-1:0] link_in_data;
@@ -66,31 +66,31 @@ module bk_noc
   tree_down_t                                       root_down;
 
   bk_rst_sync u_rst_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
   );
 
   bk_epoch_root #(
-    .COLS       (COLS),
-    .ROWS       (ROWS),
-    .FLIT_W     (FLIT_W),
-    .FIFO_DEPTH (FIFO_DEPTH)
+    .COLS      (COLS),
+    .ROWS      (ROWS),
+    .FLIT_W    (FLIT_W),
+    .FIFO_DEPTH(FIFO_DEPTH)
   ) u_root (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .paddr_i     (paddr_i),
-    .psel_i      (psel_i),
-    .penable_i   (penable_i),
-    .pwrite_i    (pwrite_i),
-    .pwdata_i    (pwdata_i),
-    .pstrb_i     (pstrb_i),
-    .pprot_i     (pprot_i),
-    .prdata_o    (prdata_o),
-    .pready_o    (pready_o),
-    .pslverr_o   (pslverr_o),
-    .tree_down_o (root_down),
-    .tree_up_i   (tree_up_out[0])
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .paddr_i    (paddr_i),
+    .psel_i     (psel_i),
+    .penable_i  (penable_i),
+    .pwrite_i   (pwrite_i),
+    .pwdata_i   (pwdata_i),
+    .pstrb_i    (pstrb_i),
+    .pprot_i    (pprot_i),
+    .prdata_o   (prdata_o),
+    .pready_o   (pready_o),
+    .pslverr_o  (pslverr_o),
+    .tree_down_o(root_down),
+    .tree_up_i  (tree_up_out[0])
   );
 
   for (genvar y = 0; y < ROWS; y++) begin : g_row
@@ -171,41 +171,41 @@ module bk_noc
       end
 
       bk_router #(
-        .COLS       (COLS),
-        .ROWS       (ROWS),
-        .FLIT_W     (FLIT_W),
-        .FIFO_DEPTH (FIFO_DEPTH)
+        .COLS      (COLS),
+        .ROWS      (ROWS),
+        .FLIT_W    (FLIT_W),
+        .FIFO_DEPTH(FIFO_DEPTH)
       ) u_router (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_n),
-        .coord_i         ('{y: COORD_W'(y), x: COORD_W'(x)}),
-        .link_in_ctl_i   (link_in_ctl[T]),
-        .link_in_data_i  (link_in_data[T]),
-        .credit_out_o    (credit_out[T]),
-        .link_out_ctl_o  (link_out_ctl[T]),
-        .link_out_data_o (link_out_data[T]),
-        .credit_in_i     (credit_in[T]),
-        .side_i          (side_in[T]),
-        .side_o          (side_out[T]),
-        .tree_down_i     (tree_down_in[T]),
-        .tree_down_o     (tree_down_out[T]),
-        .tree_up_east_i  (tree_up_east[T]),
-        .tree_up_north_i (tree_up_north[T]),
-        .tree_up_o       (tree_up_out[T]),
-        .inj_tvalid_i    (inj_tvalid_i[T]),
-        .inj_tready_o    (inj_tready_o[T]),
-        .inj_tdata_i     (inj_tdata_i[T]),
-        .inj_tlast_i     (inj_tlast_i[T]),
-        .ej_tvalid_o     (ej_tvalid_o[T]),
-        .ej_tready_i     (ej_tready_i[T]),
-        .ej_tdata_o      (ej_tdata_o[T]),
-        .ej_tlast_o      (ej_tlast_o[T]),
-        .err_valid_o     (err_valid_o[T]),
-        .err_ready_i     (err_ready_i[T]),
-        .err_data_o      (err_data_o[T]),
-        .harvest_i       (harvest_i[T]),
-        .retire_req_i    (retire_req_i[T]),
-        .retire_ack_o    (retire_ack_o[T])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .coord_i        ('{y: COORD_W'(y), x: COORD_W'(x)}),
+        .link_in_ctl_i  (link_in_ctl[T]),
+        .link_in_data_i (link_in_data[T]),
+        .credit_out_o   (credit_out[T]),
+        .link_out_ctl_o (link_out_ctl[T]),
+        .link_out_data_o(link_out_data[T]),
+        .credit_in_i    (credit_in[T]),
+        .side_i         (side_in[T]),
+        .side_o         (side_out[T]),
+        .tree_down_i    (tree_down_in[T]),
+        .tree_down_o    (tree_down_out[T]),
+        .tree_up_east_i (tree_up_east[T]),
+        .tree_up_north_i(tree_up_north[T]),
+        .tree_up_o      (tree_up_out[T]),
+        .inj_tvalid_i   (inj_tvalid_i[T]),
+        .inj_tready_o   (inj_tready_o[T]),
+        .inj_tdata_i    (inj_tdata_i[T]),
+        .inj_tlast_i    (inj_tlast_i[T]),
+        .ej_tvalid_o    (ej_tvalid_o[T]),
+        .ej_tready_i    (ej_tready_i[T]),
+        .ej_tdata_o     (ej_tdata_o[T]),
+        .ej_tlast_o     (ej_tlast_o[T]),
+        .err_valid_o    (err_valid_o[T]),
+        .err_ready_i    (err_ready_i[T]),
+        .err_data_o     (err_data_o[T]),
+        .harvest_i      (harvest_i[T]),
+        .retire_req_i   (retire_req_i[T]),
+        .retire_ack_o   (retire_ack_o[T])
       );
     end
   end

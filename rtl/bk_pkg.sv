@@ -27,9 +27,9 @@ package bk_pkg;
 
   // Direction indices of per-direction vectors
   localparam int unsigned NORTH = int'(PORT_NORTH);
-  localparam int unsigned EAST  = int'(PORT_EAST);
+  localparam int unsigned EAST = int'(PORT_EAST);
   localparam int unsigned SOUTH = int'(PORT_SOUTH);
-  localparam int unsigned WEST  = int'(PORT_WEST);
+  localparam int unsigned WEST = int'(PORT_WEST);
 
   // Packet header in the low bits of the head flit
   localparam int unsigned HEAD_W = 32;
@@ -203,33 +203,33 @@ package bk_pkg;
   localparam logic [7:0] MAP_LOAD = 8'd1;
 
   localparam tree_down_t TREE_DOWN_IDLE = '{
-    cmd: TREE_NOP,
-    arg: '0,
-    target: '0,
-    addr: '0,
-    wdata: '0
+      cmd: TREE_NOP,
+      arg: '0,
+      target: '0,
+      addr: '0,
+      wdata: '0
   };
 
   localparam tree_up_t TREE_UP_NEUTRAL = '{
-    idle: 1'b1,
-    stable: 1'b1,
-    retire: 1'b0,
-    rvalid: 1'b0,
-    rerr: 1'b0,
-    rdata: '0
+      idle: 1'b1,
+      stable: 1'b1,
+      retire: 1'b0,
+      rvalid: 1'b0,
+      rerr: 1'b0,
+      rdata: '0
   };
 
   // Epoch phases as seen in the global window
   typedef enum logic [3:0] {
-    PHASE_BOOT    = 4'd0,
-    PHASE_FORM    = 4'd1,
-    PHASE_CLASS   = 4'd2,
-    PHASE_EXTEND  = 4'd3,
-    PHASE_MAP     = 4'd4,
-    PHASE_RESUME  = 4'd5,
-    PHASE_RUN     = 4'd6,
-    PHASE_PAUSE   = 4'd7,
-    PHASE_DRAIN   = 4'd8
+    PHASE_BOOT   = 4'd0,
+    PHASE_FORM   = 4'd1,
+    PHASE_CLASS  = 4'd2,
+    PHASE_EXTEND = 4'd3,
+    PHASE_MAP    = 4'd4,
+    PHASE_RESUME = 4'd5,
+    PHASE_RUN    = 4'd6,
+    PHASE_PAUSE  = 4'd7,
+    PHASE_DRAIN  = 4'd8
   } epoch_phase_e;
 
   // APB map
@@ -241,7 +241,7 @@ package bk_pkg;
   // One-hot mask of a port
   function automatic logic [NUM_PORTS-1:0] port_bit(input port_e port);
     logic [NUM_PORTS-1:0] mask;
-    mask = '0;
+    mask       = '0;
     mask[port] = 1'b1;
     return mask;
   endfunction

@@ -3,29 +3,29 @@
 module bk_region
   import bk_pkg::*;
 #(
-    parameter int unsigned COLS = 12,
-    parameter int unsigned ROWS = 8
+  parameter int unsigned COLS = 12,
+  parameter int unsigned ROWS = 8
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  coord_t                            coord_i,
-    input  logic                              harvest_i,
-    input  logic                              retire_req_i,
-    input  logic         [      NUM_DIRS-1:0] nbr_alive_i,
-    input  region_side_t [      NUM_DIRS-1:0] rside_i,
-    output region_side_t [      NUM_DIRS-1:0] rside_o,
-    input  epoch_phase_e                      phase_i,
-    input  logic                              poll_i,
-    output logic                              quiet_o,
-    output logic                              alive_o,
-    output node_status_t                      status_o,
-    output logic         [      NUM_DIRS-1:0] conn_o,
-    output region_rec_t  [REGION_RECORDS-1:0] rec_o,
-    output logic         [     NUM_TURNS-1:0] mask_o,
-    output logic                              bead_init_o,
-    output bead_pos_e                         cw_init_o,
-    output bead_pos_e                         ccw_init_o,
-    output logic                              ready_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  coord_t                            coord_i,
+  input  logic                              harvest_i,
+  input  logic                              retire_req_i,
+  input  logic         [      NUM_DIRS-1:0] nbr_alive_i,
+  input  region_side_t [      NUM_DIRS-1:0] rside_i,
+  output region_side_t [      NUM_DIRS-1:0] rside_o,
+  input  epoch_phase_e                      phase_i,
+  input  logic                              poll_i,
+  output logic                              quiet_o,
+  output logic                              alive_o,
+  output node_status_t                      status_o,
+  output logic         [      NUM_DIRS-1:0] conn_o,
+  output region_rec_t  [REGION_RECORDS-1:0] rec_o,
+  output logic         [     NUM_TURNS-1:0] mask_o,
+  output logic                              bead_init_o,
+  output bead_pos_e                         cw_init_o,
+  output bead_pos_e                         ccw_init_o,
+  output logic                              ready_o
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -156,11 +156,11 @@ module bk_region
 
   // Find neighbors inside the mesh
   assign inside_mesh[NORTH] = coord_i.y != TOP_ROW;
-  assign inside_mesh[EAST] = coord_i.x != EAST_COL;
+  assign inside_mesh[EAST]  = coord_i.x != EAST_COL;
   assign inside_mesh[SOUTH] = coord_i.y != '0;
-  assign inside_mesh[WEST] = coord_i.x != '0;
+  assign inside_mesh[WEST]  = coord_i.x != '0;
 
-  assign nbr_disabled = inside_mesh & ~nbr_alive_i;
+  assign nbr_disabled       = inside_mesh & ~nbr_alive_i;
 
   // Read the relayed status two hops away and the partition floods
   for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_exchange
@@ -305,22 +305,22 @@ module bk_region
 
   // Rings, extensions, records and turn masks
   bk_region_ring #(
-      .COLS(COLS),
-      .ROWS(ROWS)
+    .COLS(COLS),
+    .ROWS(ROWS)
   ) u_ring (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .coord_i       (coord_i),
-      .clear_i       (forming),
-      .class_i       (phase_i == PHASE_CLASS),
-      .extend_i      (phase_i == PHASE_EXTEND),
-      .enabled_i     (status_o.enabled),
-      .nbr_disabled_i(nbr_disabled),
-      .rside_i       (rside_i),
-      .rside_o       (ring_side),
-      .rec_o         (rec_o),
-      .mask_o        (mask_o),
-      .change_o      (ring_change)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .coord_i       (coord_i),
+    .clear_i       (forming),
+    .class_i       (phase_i == PHASE_CLASS),
+    .extend_i      (phase_i == PHASE_EXTEND),
+    .enabled_i     (status_o.enabled),
+    .nbr_disabled_i(nbr_disabled),
+    .rside_i       (rside_i),
+    .rside_o       (ring_side),
+    .rec_o         (rec_o),
+    .mask_o        (mask_o),
+    .change_o      (ring_change)
   );
 
   // Drive the exchange from registers only

@@ -3,22 +3,22 @@
 module bk_region_ring
   import bk_pkg::*;
 #(
-    parameter int unsigned COLS = 12,
-    parameter int unsigned ROWS = 8
+  parameter int unsigned COLS = 12,
+  parameter int unsigned ROWS = 8
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  coord_t                            coord_i,
-    input  logic                              clear_i,
-    input  logic                              class_i,
-    input  logic                              extend_i,
-    input  logic                              enabled_i,
-    input  logic         [      NUM_DIRS-1:0] nbr_disabled_i,
-    input  region_side_t [      NUM_DIRS-1:0] rside_i,
-    output region_side_t [      NUM_DIRS-1:0] rside_o,
-    output region_rec_t  [REGION_RECORDS-1:0] rec_o,
-    output logic         [     NUM_TURNS-1:0] mask_o,
-    output logic                              change_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  coord_t                            coord_i,
+  input  logic                              clear_i,
+  input  logic                              class_i,
+  input  logic                              extend_i,
+  input  logic                              enabled_i,
+  input  logic         [      NUM_DIRS-1:0] nbr_disabled_i,
+  input  region_side_t [      NUM_DIRS-1:0] rside_i,
+  output region_side_t [      NUM_DIRS-1:0] rside_o,
+  output region_rec_t  [REGION_RECORDS-1:0] rec_o,
+  output logic         [     NUM_TURNS-1:0] mask_o,
+  output logic                              change_o
 );
 
   // Records by role: the one side region, the corners learned from the west
@@ -109,8 +109,8 @@ module bk_region_ring
 
   // Region type from the mesh edges a box touches
   function automatic region_type_e classify(input coord_t low, input coord_t high);
-    logic [3:0] touched;
-    region_type_e rtype;
+    logic         [3:0] touched;
+    region_type_e       rtype;
     touched = {high.y == TOP_ROW, low.y == '0, low.x == '0, high.x == EAST_COL};
     unique case (touched)
       4'b0000: rtype = FB_5;
@@ -149,8 +149,8 @@ module bk_region_ring
   function automatic mask_start_t run_up(input mask_start_t start, input turn_e turn,
                                          input logic [COORD_W-1:0] stop);
     mask_start_t next;
-    next = start;
-    next.up[turn] = 1'b1;
+    next               = start;
+    next.up[turn]      = 1'b1;
     next.up_stop[turn] = stop;
     return next;
   endfunction
@@ -158,8 +158,8 @@ module bk_region_ring
   function automatic mask_start_t run_down(input mask_start_t start, input turn_e turn,
                                            input logic [COORD_W-1:0] stop);
     mask_start_t next;
-    next = start;
-    next.down[turn] = 1'b1;
+    next                 = start;
+    next.down[turn]      = 1'b1;
     next.down_stop[turn] = stop;
     return next;
   endfunction
@@ -184,7 +184,7 @@ module bk_region_ring
                                               input logic [COORD_W-1:0] row);
     mask_start_t               start;
     logic        [COORD_W-1:0] self_or_ref;
-    start = '0;
+    start       = '0;
     self_or_ref = rec.ref_row;
     if (!rec.ext_south && !rec.ext_north) self_or_ref = row;
     if (rec.valid) begin
@@ -199,11 +199,11 @@ module bk_region_ring
           // Mask ES above M and SW from y_hi-1 down to M in the west column
           if (rec.ext_south && {1'b0, row} == {1'b0, rec.ref_row} + 1'b1) begin
             start.here[TURN_ES] = 1'b1;
-            start = run_up(start, TURN_ES, TOP_ROW);
+            start               = run_up(start, TURN_ES, TOP_ROW);
           end
           if (rec.pos inside {RING_WEST, RING_SW} && {1'b0, row} + 1'b1 == {1'b0, rec.high.y}) begin
             start.here[TURN_SW] = 1'b1;
-            start = run_down(start, TURN_SW, self_or_ref);
+            start               = run_down(start, TURN_SW, self_or_ref);
           end
 
           // Mask ES and NW above the south-east corner, NW only up to m
@@ -217,7 +217,7 @@ module bk_region_ring
             if (rec.pos == RING_SE) start = run_down(start, TURN_EN, '0);
             if (rec.pos == RING_NE && rec.ext_north) begin
               start.here[TURN_EN] = 1'b1;
-              start = run_up(start, TURN_EN, rec.ref_row - 1'b1);
+              start               = run_up(start, TURN_EN, rec.ref_row - 1'b1);
             end
             if (rec.pos == RING_NORTH) start = run_up(start, TURN_ES, TOP_ROW);
             if (rec.pos == RING_SOUTH) start = run_down(start, TURN_EN, '0);
@@ -238,11 +238,11 @@ module bk_region_ring
           if (rec.rtype == FB_8) begin
             if (rec.ext_north && {1'b0, row} + 1'b1 == {1'b0, rec.ref_row}) begin
               start.here[TURN_EN] = 1'b1;
-              start = run_down(start, TURN_EN, '0);
+              start               = run_down(start, TURN_EN, '0);
             end
             if (rec.pos inside {RING_WEST, RING_NW} && {1'b0, row} == {1'b0, rec.low.y} + 1'b1) begin
               start.here[TURN_NW] = 1'b1;
-              start = run_up(start, TURN_NW, self_or_ref);
+              start               = run_up(start, TURN_NW, self_or_ref);
             end
           end
         end
@@ -252,14 +252,14 @@ module bk_region_ring
           if (rec.pos == RING_SE || (rec.pos == RING_EAST && row == '0)) begin
             start.here[TURN_ES] = rec.pos == RING_EAST;
             start.here[TURN_NW] = rec.pos == RING_EAST;
-            start = run_up(start, TURN_ES, TOP_ROW);
-            start = run_up(start, TURN_NW, TOP_ROW);
+            start               = run_up(start, TURN_ES, TOP_ROW);
+            start               = run_up(start, TURN_NW, TOP_ROW);
           end
           if (rec.pos == RING_NE || (rec.pos == RING_EAST && row == TOP_ROW)) begin
             start.here[TURN_SW] = start.here[TURN_SW] || rec.pos == RING_EAST;
             start.here[TURN_EN] = start.here[TURN_EN] || rec.pos == RING_EAST;
-            start = run_down(start, TURN_SW, '0);
-            start = run_down(start, TURN_EN, '0);
+            start               = run_down(start, TURN_SW, '0);
+            start               = run_down(start, TURN_EN, '0);
           end
 
           // Mask the turns back toward the west edge above and below the region
@@ -407,9 +407,9 @@ module bk_region_ring
           role_d[ROLE_EAST].ext_south = 1'b1;
           role_d[ROLE_EAST].ref_row   = rside_i[SOUTH].ref_row;
         end else if (south_probe_q) begin
-          role_d[ROLE_SOUTH] = make_rec(south_low_q, south_high_q, RING_NONE);
+          role_d[ROLE_SOUTH]           = make_rec(south_low_q, south_high_q, RING_NONE);
           role_d[ROLE_SOUTH].ext_south = 1'b1;
-          role_d[ROLE_SOUTH].ref_row = rside_i[SOUTH].ref_row;
+          role_d[ROLE_SOUTH].ref_row   = rside_i[SOUTH].ref_row;
         end else begin
           role_d[ROLE_SIDE].ext_south = 1'b1;
           role_d[ROLE_SIDE].ref_row   = rside_i[SOUTH].ref_row;
@@ -425,9 +425,9 @@ module bk_region_ring
           role_d[ROLE_WEST].ext_north = 1'b1;
           role_d[ROLE_WEST].ref_row   = rside_i[NORTH].ref_row;
         end else if (north_probe_q) begin
-          role_d[ROLE_NORTH] = make_rec(north_low_q, north_high_q, RING_NONE);
+          role_d[ROLE_NORTH]           = make_rec(north_low_q, north_high_q, RING_NONE);
           role_d[ROLE_NORTH].ext_north = 1'b1;
-          role_d[ROLE_NORTH].ref_row = rside_i[NORTH].ref_row;
+          role_d[ROLE_NORTH].ref_row   = rside_i[NORTH].ref_row;
         end else begin
           role_d[ROLE_SIDE].ext_north = 1'b1;
           role_d[ROLE_SIDE].ref_row   = rside_i[NORTH].ref_row;

@@ -6,23 +6,23 @@ module bk_route
   parameter port_e       IN_PORT  = PORT_NORTH,
   parameter int unsigned CREDIT_W = 3
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  coord_t                              coord_i,
-  input  logic        [NUM_DIRS-1:0]          conn_i,
-  input  logic        [NUM_TURNS-1:0]         mask_i,
-  input  region_rec_t [REGION_RECORDS-1:0]    rec_i,
-  input  coord_t                              wr_dst_i,
-  output route_t                              wr_route_o,
-  input  logic                                ra_valid_i,
-  input  route_t                              ra_route_i,
-  input  logic        [NUM_TURNS-1:0]         perm_i,
-  input  logic        [NUM_DIRS-1:0]          nbr_left_i,
-  input  logic        [NUM_DIRS-1:0]          nbr_right_i,
-  input  logic        [NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt_i,
-  input  logic                                tie_i,
-  input  logic                                grant_i,
-  output logic        [NUM_PORTS-1:0]         req_o
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  coord_t                                         coord_i,
+  input  logic        [      NUM_DIRS-1:0]               conn_i,
+  input  logic        [     NUM_TURNS-1:0]               mask_i,
+  input  region_rec_t [REGION_RECORDS-1:0]               rec_i,
+  input  coord_t                                         wr_dst_i,
+  output route_t                                         wr_route_o,
+  input  logic                                           ra_valid_i,
+  input  route_t                                         ra_route_i,
+  input  logic        [     NUM_TURNS-1:0]               perm_i,
+  input  logic        [      NUM_DIRS-1:0]               nbr_left_i,
+  input  logic        [      NUM_DIRS-1:0]               nbr_right_i,
+  input  logic        [     NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt_i,
+  input  logic                                           tie_i,
+  input  logic                                           grant_i,
+  output logic        [     NUM_PORTS-1:0]               req_o
 );
 
   // The local input has no direction of its own to exclude

@@ -3,16 +3,16 @@
 module bk_turn_ctl
   import bk_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 init_i,
-  input  bead_pos_e            cw_init_i,
-  input  bead_pos_e            ccw_init_i,
-  input  logic [NUM_TURNS-1:0] mask_i,
-  input  logic [NUM_DIRS-1:0]  conn_i,
-  output logic [NUM_TURNS-1:0] perm_o,
-  output logic [NUM_DIRS-1:0]  exp_left_o,
-  output logic [NUM_DIRS-1:0]  exp_right_o
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  input  logic                      init_i,
+  input  bead_pos_e                 cw_init_i,
+  input  bead_pos_e                 ccw_init_i,
+  input  logic      [NUM_TURNS-1:0] mask_i,
+  input  logic      [ NUM_DIRS-1:0] conn_i,
+  output logic      [NUM_TURNS-1:0] perm_o,
+  output logic      [ NUM_DIRS-1:0] exp_left_o,
+  output logic      [ NUM_DIRS-1:0] exp_right_o
 );
 
   // Reset parks cw below and ccw above every node, which forbids ES and EN
@@ -28,10 +28,10 @@ module bk_turn_ctl
   logic      [NUM_TURNS-1:0] perm_q;
   logic      [NUM_TURNS-1:0] open_d;
   logic      [NUM_TURNS-1:0] bead_allowed;
-  logic      [NUM_DIRS-1:0]  exp_left_d;
-  logic      [NUM_DIRS-1:0]  exp_left_q;
-  logic      [NUM_DIRS-1:0]  exp_right_d;
-  logic      [NUM_DIRS-1:0]  exp_right_q;
+  logic      [ NUM_DIRS-1:0] exp_left_d;
+  logic      [ NUM_DIRS-1:0] exp_left_q;
+  logic      [ NUM_DIRS-1:0] exp_right_d;
+  logic      [ NUM_DIRS-1:0] exp_right_q;
 
   // Turns permitted by a bead placement
   function automatic logic [NUM_TURNS-1:0] bead_perm(input bead_pos_e cw, input bead_pos_e ccw);
@@ -86,7 +86,7 @@ module bk_turn_ctl
   end
 
   // Permit what the next bead state allows and the masks leave
-  assign perm_d = bead_perm(cw_d, ccw_d) & ~mask_i;
+  assign perm_d      = bead_perm(cw_d, ccw_d) & ~mask_i;
 
   // Export the permitted turns a packet from each neighbor could take here and leave by
   assign open_d      = perm_d & turn_open(conn_i);
@@ -109,9 +109,9 @@ module bk_turn_ctl
     end
   end
 
-  assign perm_o      = perm_q;
-  assign exp_left_o  = exp_left_q;
-  assign exp_right_o = exp_right_q;
+  assign perm_o       = perm_q;
+  assign exp_left_o   = exp_left_q;
+  assign exp_right_o  = exp_right_q;
 
   assign bead_allowed = bead_perm(cw_q, ccw_q);
 
@@ -130,42 +130,93 @@ module bk_turn_ctl
 
   // Permissions follow the beads and masks, exports the permissions and connectivity
   a_perm_follows_beads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) |-> perm_o == (bead_allowed & ~$past(mask_i)))
-  else $error("bk_turn_ctl: permissions %b disagree with beads cw %s ccw %s and mask %b",
-               perm_o, cw_q.name(), ccw_q.name(), $past(mask_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> perm_o == (bead_allowed & ~$past(
+      mask_i
+  )))
+  else
+    $error(
+        "bk_turn_ctl: permissions %b disagree with beads cw %s ccw %s and mask %b",
+        perm_o,
+        cw_q.name(),
+        ccw_q.name(),
+        $past(
+            mask_i
+        )
+    );
 
   a_exp_follows_perm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) |-> exp_left_o[WEST] == (perm_o[TURN_EN] && $past(conn_i[NORTH]))
-                   && exp_right_o[WEST] == (perm_o[TURN_ES] && $past(conn_i[SOUTH]))
-                   && exp_right_o[NORTH] == (perm_o[TURN_SW] && $past(conn_i[WEST]))
-                   && exp_left_o[SOUTH] == (perm_o[TURN_NW] && $past(conn_i[WEST]))
-                   && exp_left_o[NORTH] && exp_right_o[SOUTH]
-                   && exp_left_o[EAST] && exp_right_o[EAST])
-  else $error("bk_turn_ctl: exported bits left %b right %b disagree with permissions %b, conn %b",
-               exp_left_o, exp_right_o, perm_o, $past(conn_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> exp_left_o[WEST] == (perm_o[TURN_EN] && $past(
+      conn_i[NORTH]
+  )) && exp_right_o[WEST] == (perm_o[TURN_ES] && $past(
+      conn_i[SOUTH]
+  )) && exp_right_o[NORTH] == (perm_o[TURN_SW] && $past(
+      conn_i[WEST]
+  )) && exp_left_o[SOUTH] == (perm_o[TURN_NW] && $past(
+      conn_i[WEST]
+  )) && exp_left_o[NORTH] && exp_right_o[SOUTH] && exp_left_o[EAST] && exp_right_o[EAST])
+  else
+    $error(
+        "bk_turn_ctl: exported bits left %b right %b disagree with permissions %b, conn %b",
+        exp_left_o,
+        exp_right_o,
+        perm_o,
+        $past(
+            conn_i
+        )
+    );
 
   // A masked turn is never permitted or exported
   a_mask_forbids :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) |-> (perm_o & $past(mask_i)) == '0
-                   && !(exp_right_o[WEST] && $past(mask_i[TURN_ES]))
-                   && !(exp_right_o[NORTH] && $past(mask_i[TURN_SW]))
-                   && !(exp_left_o[WEST] && $past(mask_i[TURN_EN]))
-                   && !(exp_left_o[SOUTH] && $past(mask_i[TURN_NW])))
-  else $error("bk_turn_ctl: masked turns %b permitted %b or exported, left %b right %b",
-               $past(mask_i), perm_o, exp_left_o, exp_right_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> (perm_o & $past(
+      mask_i
+  )) == '0 && !(exp_right_o[WEST] && $past(
+      mask_i[TURN_ES]
+  )) && !(exp_right_o[NORTH] && $past(
+      mask_i[TURN_SW]
+  )) && !(exp_left_o[WEST] && $past(
+      mask_i[TURN_EN]
+  )) && !(exp_left_o[SOUTH] && $past(
+      mask_i[TURN_NW]
+  )))
+  else
+    $error(
+        "bk_turn_ctl: masked turns %b permitted %b or exported, left %b right %b",
+        $past(
+            mask_i
+        ),
+        perm_o,
+        exp_left_o,
+        exp_right_o
+    );
 
   // No restricted turn is exported toward a missing or disabled output
   a_exp_connected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) |-> !(exp_right_o[WEST] && !$past(conn_i[SOUTH]))
-                   && !(exp_left_o[WEST] && !$past(conn_i[NORTH]))
-                   && !(exp_right_o[NORTH] && !$past(conn_i[WEST]))
-                   && !(exp_left_o[SOUTH] && !$past(conn_i[WEST])))
-  else $error("bk_turn_ctl: turn exported toward a closed port, left %b right %b conn %b",
-               exp_left_o, exp_right_o, $past(conn_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> !(exp_right_o[WEST] && !$past(
+      conn_i[SOUTH]
+  )) && !(exp_left_o[WEST] && !$past(
+      conn_i[NORTH]
+  )) && !(exp_right_o[NORTH] && !$past(
+      conn_i[WEST]
+  )) && !(exp_left_o[SOUTH] && !$past(
+      conn_i[WEST]
+  )))
+  else
+    $error(
+        "bk_turn_ctl: turn exported toward a closed port, left %b right %b conn %b",
+        exp_left_o,
+        exp_right_o,
+        $past(
+            conn_i
+        )
+    );
 
   // A right boundary needs ES above SW, or EN below NW, in one segment. One bead
   // of each kind per segment rules that out, so a node holds both turns of a
@@ -203,8 +254,11 @@ module bk_turn_ctl
 
   // Beads move only on init
   a_beads_static :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !init_i |=> $stable(cw_q) && $stable(ccw_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_i |=> $stable(
+      cw_q
+  ) && $stable(
+      ccw_q
+  ))
   else $error("bk_turn_ctl: bead moved without init");
 
 endmodule

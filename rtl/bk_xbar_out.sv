@@ -7,24 +7,24 @@ module bk_xbar_out
   parameter int unsigned FIFO_DEPTH = 4,
   parameter int unsigned CREDIT_W   = 3
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
   input  logic      [NUM_PORTS-1:0][NUM_PORTS-1:0] lock_i,
-  input  link_ctl_t [NUM_PORTS-1:0]               in_ctl_i,
-  input  logic      [NUM_PORTS-1:0][FLIT_W-1:0]   in_data_i,
-  output logic      [NUM_PORTS-1:0]               pop_o,
-  output logic      [NUM_PORTS-1:0]               tail_pop_o,
-  input  logic      [NUM_DIRS-1:0]                conn_i,
-  input  logic      [NUM_DIRS-1:0]                credit_i,
-  output logic      [NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt_o,
-  output link_ctl_t [NUM_DIRS-1:0]                link_ctl_o,
-  output logic      [NUM_DIRS-1:0][FLIT_W-1:0]    link_data_o,
-  output logic                                    ej_tvalid_o,
-  input  logic                                    ej_tready_i,
-  output logic      [FLIT_W-1:0]                  ej_tdata_o,
-  output logic                                    ej_tlast_o,
-  output logic      [NUM_PORTS-1:0]               st_o,
-  output logic                                    idle_o
+  input  link_ctl_t [NUM_PORTS-1:0]                in_ctl_i,
+  input  logic      [NUM_PORTS-1:0][   FLIT_W-1:0] in_data_i,
+  output logic      [NUM_PORTS-1:0]                pop_o,
+  output logic      [NUM_PORTS-1:0]                tail_pop_o,
+  input  logic      [ NUM_DIRS-1:0]                conn_i,
+  input  logic      [ NUM_DIRS-1:0]                credit_i,
+  output logic      [NUM_PORTS-1:0][ CREDIT_W-1:0] credit_cnt_o,
+  output link_ctl_t [ NUM_DIRS-1:0]                link_ctl_o,
+  output logic      [ NUM_DIRS-1:0][   FLIT_W-1:0] link_data_o,
+  output logic                                     ej_tvalid_o,
+  input  logic                                     ej_tready_i,
+  output logic      [   FLIT_W-1:0]                ej_tdata_o,
+  output logic                                     ej_tlast_o,
+  output logic      [NUM_PORTS-1:0]                st_o,
+  output logic                                     idle_o
 );
 
   localparam int unsigned EJ_DEPTH = 2;
@@ -41,23 +41,23 @@ module bk_xbar_out
   logic      [NUM_PORTS-1:0]                owner_valid;
   logic      [NUM_PORTS-1:0]                st;
   link_ctl_t [NUM_PORTS-1:0]                out_ctl;
-  logic      [NUM_PORTS-1:0][FLIT_W-1:0]    out_data;
+  logic      [NUM_PORTS-1:0][   FLIT_W-1:0] out_data;
 
-  logic      [NUM_DIRS-1:0][CREDIT_W-1:0]   count_d;
-  logic      [NUM_DIRS-1:0][CREDIT_W-1:0]   count_q;
-  link_ctl_t [NUM_DIRS-1:0]                 link_ctl_q;
-  logic      [NUM_DIRS-1:0][FLIT_W-1:0]     link_data_q;
+  logic      [ NUM_DIRS-1:0][ CREDIT_W-1:0] count_d;
+  logic      [ NUM_DIRS-1:0][ CREDIT_W-1:0] count_q;
+  link_ctl_t [ NUM_DIRS-1:0]                link_ctl_q;
+  logic      [ NUM_DIRS-1:0][   FLIT_W-1:0] link_data_q;
 
-  logic      [EJ_DEPTH-1:0]                 ej_valid_d;
-  logic      [EJ_DEPTH-1:0]                 ej_valid_q;
-  logic      [EJ_DEPTH-1:0]                 ej_last_q;
-  logic      [EJ_DEPTH-1:0][FLIT_W-1:0]     ej_data_q;
-  logic      [EJ_DEPTH-1:0]                 ej_slot;
-  logic      [EJ_DEPTH-1:0]                 ej_take;
-  logic      [EJ_DEPTH-1:0]                 ej_load;
+  logic      [ EJ_DEPTH-1:0]                ej_valid_d;
+  logic      [ EJ_DEPTH-1:0]                ej_valid_q;
+  logic      [ EJ_DEPTH-1:0]                ej_last_q;
+  logic      [ EJ_DEPTH-1:0][   FLIT_W-1:0] ej_data_q;
+  logic      [ EJ_DEPTH-1:0]                ej_slot;
+  logic      [ EJ_DEPTH-1:0]                ej_take;
+  logic      [ EJ_DEPTH-1:0]                ej_load;
   logic                                     ej_push;
   logic                                     ej_pop;
-  logic      [CREDIT_W-1:0]                 ej_free;
+  logic      [ CREDIT_W-1:0]                ej_free;
 
   // Transpose the locks per output
   for (genvar out = 0; out < NUM_PORTS; out++) begin : g_lock_col
@@ -78,7 +78,7 @@ module bk_xbar_out
   // The pop of an input is formed from its own lock row rather than from st,
   // which keeps credit_i to tail_pop_o at about four gates.
   for (genvar in = 0; in < NUM_PORTS; in++) begin : g_pop
-    assign pop_o[in] = in_ctl_i[in].valid && |(lock_i[in] & out_conn & credit_ok);
+    assign pop_o[in]      = in_ctl_i[in].valid && |(lock_i[in] & out_conn & credit_ok);
     assign tail_pop_o[in] = pop_o[in] && in_ctl_i[in].tail;
   end
 
@@ -88,7 +88,7 @@ module bk_xbar_out
 
   for (genvar out = 0; out < NUM_PORTS; out++) begin : g_st
     assign owner_valid[out] = |(lock_by_out[out] & in_valid);
-    assign st[out] = owner_valid[out] && out_conn[out] && credit_ok[out];
+    assign st[out]          = owner_valid[out] && out_conn[out] && credit_ok[out];
   end
 
   assign st_o = st;
@@ -99,7 +99,7 @@ module bk_xbar_out
       out_ctl[out]  = '0;
       out_data[out] = '0;
       for (int in = 0; in < NUM_PORTS; in++) begin
-        out_ctl[out]  |= lock_i[in][out] ? in_ctl_i[in] : '0;
+        out_ctl[out] |= lock_i[in][out] ? in_ctl_i[in] : '0;
         out_data[out] |= {FLIT_W{lock_i[in][out]}} & in_data_i[in];
       end
     end
@@ -145,8 +145,8 @@ module bk_xbar_out
   assign link_data_o = link_data_q;
 
   // Ejection buffer, entry 0 drives the stream
-  assign ej_push = st[PORT_LOCAL];
-  assign ej_pop  = ej_valid_q[0] && ej_tready_i;
+  assign ej_push     = st[PORT_LOCAL];
+  assign ej_pop      = ej_valid_q[0] && ej_tready_i;
 
   for (genvar i = 0; i < EJ_DEPTH; i++) begin : g_ej_slot
     logic valid_above;
@@ -256,59 +256,71 @@ module bk_xbar_out
 
   // Check locks and pops
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check_port
-    a_lock_row: assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lock_i[port]))
-      else $error("bk_xbar_out: input %0d locked to several outputs", port);
+    a_lock_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lock_i[port]))
+    else $error("bk_xbar_out: input %0d locked to several outputs", port);
 
-    a_lock_col: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(lock_by_out[port]))
-      else $error("bk_xbar_out: output %0d locked by several inputs", port);
+    a_lock_col :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lock_by_out[port]))
+    else $error("bk_xbar_out: output %0d locked by several inputs", port);
 
-    a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_o[port] |-> in_ctl_i[port].valid)
-      else $error("bk_xbar_out: pop of an empty input %0d", port);
+    a_pop_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop_o[port] |-> in_ctl_i[port].valid)
+    else $error("bk_xbar_out: pop of an empty input %0d", port);
 
-    a_head_outside_worm: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_head_outside_worm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       st[port] && out_ctl[port].head |-> !worm_open_q[port])
-      else $error("bk_xbar_out: head sent on output %0d inside an open worm", port);
+    else $error("bk_xbar_out: head sent on output %0d inside an open worm", port);
 
-    a_body_inside_worm: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_body_inside_worm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       st[port] && !out_ctl[port].head |-> worm_open_q[port])
-      else $error("bk_xbar_out: body sent on output %0d outside a worm", port);
+    else $error("bk_xbar_out: body sent on output %0d outside a worm", port);
   end
 
   // Check credit counts
   for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_check_credit
     // The count cannot exceed the depth when the depth is the largest value of the width
     if (FIFO_DEPTH < 2 ** CREDIT_W - 1) begin : g_count_max
-      a_count_max: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_q[dir] <= FULL_COUNT)
-        else $error("bk_xbar_out: output %0d count %0d above depth", dir, count_q[dir]);
+      a_count_max :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[dir] <= FULL_COUNT)
+      else $error("bk_xbar_out: output %0d count %0d above depth", dir, count_q[dir]);
     end
 
-    a_credit_surplus: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_credit_surplus :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       credit_i[dir] |-> count_q[dir] != FULL_COUNT)
-      else $error("bk_xbar_out: credit on output %0d with every credit home", dir);
+    else $error("bk_xbar_out: credit on output %0d with every credit home", dir);
 
-    a_count_floor: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_count_floor :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       st[dir] && !credit_i[dir] |-> count_q[dir] != '0)
-      else $error("bk_xbar_out: output %0d sent without a credit", dir);
+    else $error("bk_xbar_out: output %0d sent without a credit", dir);
 
-    a_send_connected: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      st[dir] |-> conn_i[dir])
-      else $error("bk_xbar_out: output %0d sent to an unconnected neighbor", dir);
+    a_send_connected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) st[dir] |-> conn_i[dir])
+    else $error("bk_xbar_out: output %0d sent to an unconnected neighbor", dir);
   end
 
   // Check the ejection stream
-  a_ej_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ej_push |-> !ej_valid_q[EJ_DEPTH-1])
-    else $error("bk_xbar_out: write into a full ejection buffer");
+  a_ej_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ej_push |-> !ej_valid_q[EJ_DEPTH-1])
+  else $error("bk_xbar_out: write into a full ejection buffer");
 
-  a_ej_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ej_tvalid_o && !ej_tready_i |=> ej_tvalid_o && $stable(ej_tdata_o) && $stable(ej_tlast_o))
-    else $error("bk_xbar_out: ejection beat changed while stalled");
+  a_ej_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ej_tvalid_o && !ej_tready_i |=> ej_tvalid_o && $stable(
+      ej_tdata_o
+  ) && $stable(
+      ej_tlast_o
+  ))
+  else $error("bk_xbar_out: ejection beat changed while stalled");
 
-  a_ctl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({lock_i, in_valid, credit_i, conn_i, ej_tready_i}))
-    else $error("bk_xbar_out: unknown control input");
+  a_ctl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {lock_i, in_valid, credit_i, conn_i, ej_tready_i}
+  ))
+  else $error("bk_xbar_out: unknown control input");
 
 endmodule

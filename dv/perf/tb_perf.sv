@@ -25,8 +25,8 @@ module tb_perf
   } packet_t;
 
   // Clock and reset
-  logic clk;
-  logic rst_n;
+  logic            clk;
+  logic            rst_n;
   longint unsigned cycle;
 
   initial begin
@@ -37,22 +37,22 @@ module tb_perf
   always @(posedge clk) cycle <= cycle + 1;
 
   // Tile side of the block
-  logic      [TILES-1:0]             inj_tvalid;
-  logic      [TILES-1:0]             inj_tready;
-  logic      [TILES-1:0][FLIT_W-1:0] inj_tdata;
-  logic      [TILES-1:0]             inj_tlast;
-  logic      [TILES-1:0]             ej_tvalid;
-  logic      [TILES-1:0]             ej_tready;
-  logic      [TILES-1:0][FLIT_W-1:0] ej_tdata;
-  logic      [TILES-1:0]             ej_tlast;
-  logic      [TILES-1:0]             err_valid;
-  err_resp_t [TILES-1:0]             err_data;
-  logic      [TILES-1:0]             harvest;
-  logic      [TILES-1:0]             retire_req;
-  logic      [TILES-1:0]             retire_ack;
-  logic      [APB_DATA_W-1:0]        prdata;
-  logic                              pready;
-  logic                              pslverr;
+  logic      [     TILES-1:0]             inj_tvalid;
+  logic      [     TILES-1:0]             inj_tready;
+  logic      [     TILES-1:0][FLIT_W-1:0] inj_tdata;
+  logic      [     TILES-1:0]             inj_tlast;
+  logic      [     TILES-1:0]             ej_tvalid;
+  logic      [     TILES-1:0]             ej_tready;
+  logic      [     TILES-1:0][FLIT_W-1:0] ej_tdata;
+  logic      [     TILES-1:0]             ej_tlast;
+  logic      [     TILES-1:0]             err_valid;
+  err_resp_t [     TILES-1:0]             err_data;
+  logic      [     TILES-1:0]             harvest;
+  logic      [     TILES-1:0]             retire_req;
+  logic      [     TILES-1:0]             retire_ack;
+  logic      [APB_DATA_W-1:0]             prdata;
+  logic                                   pready;
+  logic                                   pslverr;
 
   bk_noc #(
     .COLS      (COLS),
@@ -89,43 +89,43 @@ module tb_perf
   );
 
   // Test state
-  string test_name;
-  string perf_kind;
-  string pattern_name;
-  fault_pattern_t pattern;
-  logic [TILES-1:0] enabled;
-  int unsigned enabled_list[$];
-  int unsigned errors;
-  longint unsigned watchdog;
+  string                       test_name;
+  string                       perf_kind;
+  string                       pattern_name;
+  fault_pattern_t              pattern;
+  logic            [TILES-1:0] enabled;
+  int unsigned                 enabled_list       [    $];
+  int unsigned                 errors;
+  longint unsigned             watchdog;
 
-  packet_t source_queue[TILES][$];
-  bit saturate[TILES];
-  packet_t current[TILES];
-  bit source_busy[TILES];
-  int unsigned source_beat[TILES];
-  int unsigned next_id;
+  packet_t                     source_queue       [TILES]        [$];
+  bit                          saturate           [TILES];
+  packet_t                     current            [TILES];
+  bit                          source_busy        [TILES];
+  int unsigned                 source_beat        [TILES];
+  int unsigned                 next_id;
 
-  packet_t pending[int unsigned];
-  longint unsigned accept_cycle[int unsigned];
+  packet_t                     pending            [int unsigned];
+  longint unsigned             accept_cycle       [int unsigned];
 
-  int unsigned sink_beat[TILES];
-  packet_t sink_packet[TILES];
-  bit sink_head_offered[TILES];
-  longint unsigned sink_head_cycle[TILES];
-  bit check_gapless;
+  int unsigned                 sink_beat          [TILES];
+  packet_t                     sink_packet        [TILES];
+  bit                          sink_head_offered  [TILES];
+  longint unsigned             sink_head_cycle    [TILES];
+  bit                          check_gapless;
 
-  longint unsigned window_start;
-  longint unsigned window_end;
-  longint unsigned ejected_in_window;
-  longint unsigned injected_in_window;
-  longint unsigned delivered_packets;
-  longint unsigned last_latency;
-  longint unsigned last_eject;
-  longint unsigned last_span;
+  longint unsigned             window_start;
+  longint unsigned             window_end;
+  longint unsigned             ejected_in_window;
+  longint unsigned             injected_in_window;
+  longint unsigned             delivered_packets;
+  longint unsigned             last_latency;
+  longint unsigned             last_eject;
+  longint unsigned             last_span;
 
-  bit line_source_open;
-  int unsigned line_src;
-  int unsigned line_dst;
+  bit                          line_source_open;
+  int unsigned                 line_src;
+  int unsigned                 line_dst;
 
   // Coordinates and distance
   function automatic coord_t tile_coord(int unsigned tile);
@@ -146,19 +146,19 @@ module tb_perf
   // Flit contents
   // The tile writes the inverted source coordinates, so the network must replace them.
   function automatic logic [FLIT_W-1:0] flit_of(packet_t packet, int unsigned beat, bit delivered);
-    logic [FLIT_W-1:0] flit;
-    head_t head;
+    logic  [FLIT_W-1:0] flit;
+    head_t              head;
     for (int w = 0; w < WORDS; w++) begin
       flit[w*32+:32] = packet.id ^ (32'(beat) << 24) ^ (32'(w) * 32'h9E37_79B9);
     end
     if (beat == 0) begin
-      head.dst = tile_coord(packet.dst);
-      head.src = delivered ? tile_coord(packet.src) : ~tile_coord(packet.src);
-      head.cls = packet.id[3:0];
-      head.len = LEN_W'(packet.len);
+      head.dst      = tile_coord(packet.dst);
+      head.src      = delivered ? tile_coord(packet.src) : ~tile_coord(packet.src);
+      head.cls      = packet.id[3:0];
+      head.len      = LEN_W'(packet.len);
       head.reserved = packet.id[HEAD_RESERVED_W+3:4];
-      flit[31:0] = head;
-      flit[63:32] = packet.id;
+      flit[31:0]    = head;
+      flit[63:32]   = packet.id;
     end
     return flit;
   endfunction
@@ -166,7 +166,7 @@ module tb_perf
   // Queue a packet
   function automatic packet_t make_packet(int unsigned src, int unsigned dst, int unsigned len);
     packet_t packet;
-    packet.id = next_id;
+    packet.id  = next_id;
     packet.src = src;
     packet.dst = dst;
     packet.len = len;
@@ -178,7 +178,7 @@ module tb_perf
   // Draw an enabled destination other than the source
   function automatic int unsigned random_destination(int unsigned src);
     int unsigned dst;
-    do dst = enabled_list[$urandom_range(enabled_list.size() - 1, 0)]; while (dst == src);
+    do dst = enabled_list[$urandom_range(enabled_list.size()-1, 0)]; while (dst == src);
     return dst;
   endfunction
 
@@ -209,10 +209,10 @@ module tb_perf
         // Load the next packet
         if (!source_busy[t]) begin
           if (saturate[t]) begin
-            current[t] = make_packet(t, random_destination(t), 4);
+            current[t]     = make_packet(t, random_destination(t), 4);
             source_busy[t] = 1'b1;
           end else if (source_queue[t].size() != 0) begin
-            current[t] = source_queue[t].pop_front();
+            current[t]     = source_queue[t].pop_front();
             source_busy[t] = 1'b1;
           end
         end
@@ -233,7 +233,7 @@ module tb_perf
       for (int t = 0; t < TILES; t++) begin
         if (ej_tvalid[t] && sink_beat[t] == 0 && !sink_head_offered[t]) begin
           sink_head_offered[t] = 1'b1;
-          sink_head_cycle[t] = cycle;
+          sink_head_cycle[t]   = cycle;
         end
         if (ej_tvalid[t] && ej_tready[t]) begin
           check_flit(t);
@@ -248,14 +248,14 @@ module tb_perf
   end
 
   task automatic check_flit(int unsigned t);
-    logic [FLIT_W-1:0] expected;
-    int unsigned id;
-    int unsigned beat;
-    longint unsigned latency;
+    logic            [FLIT_W-1:0] expected;
+    int unsigned                  id;
+    int unsigned                  beat;
+    longint unsigned              latency;
 
     if (cycle >= window_start && cycle < window_end) ejected_in_window++;
     last_eject = cycle;
-    beat = sink_beat[t];
+    beat       = sink_beat[t];
 
     // Look up the packet at its head
     if (beat == 0) begin
@@ -293,8 +293,9 @@ module tb_perf
       if (beat == 0) last_latency = latency;
       last_span = cycle - sink_head_cycle[t];
       if (cycle != sink_head_cycle[t] + 64'(beat)) begin
-        $error("cycle %0d tile %0d: packet %0d beat %0d ejected %0d cycles after its head, expected %0d",
-               cycle, t, sink_packet[t].id, beat, cycle - sink_head_cycle[t], beat);
+        $error(
+            "cycle %0d tile %0d: packet %0d beat %0d ejected %0d cycles after its head, expected %0d",
+            cycle, t, sink_packet[t].id, beat, cycle - sink_head_cycle[t], beat);
         errors++;
       end
     end
@@ -304,7 +305,7 @@ module tb_perf
       pending.delete(sink_packet[t].id);
       accept_cycle.delete(sink_packet[t].id);
       delivered_packets++;
-      sink_beat[t] = 0;
+      sink_beat[t]         = 0;
       sink_head_offered[t] = 1'b0;
     end else begin
       sink_beat[t] = beat + 1;
@@ -376,9 +377,9 @@ module tb_perf
       return;
     end
     for (int t = 0; t < TILES; t++) begin
-      harvest[t] = pattern.harvest[t];
+      harvest[t]    = pattern.harvest[t];
       retire_req[t] = pattern.retire[t];
-      enabled[t] = pattern.enabled[t];
+      enabled[t]    = pattern.enabled[t];
     end
     $display("%s: pattern %s, %0d of %0d tiles enabled", test_name, pattern_name,
              pattern.enabled_count, TILES);
@@ -389,8 +390,7 @@ module tb_perf
     string verdict;
     if (met) verdict = "met";
     else verdict = "MISSED";
-    $display("MEASURED %s %s %s target %s %s", name, fixed3(value), unit, fixed3(target),
-             verdict);
+    $display("MEASURED %s %s %s target %s %s", name, fixed3(value), unit, fixed3(target), verdict);
   endtask
 
   task automatic finish_test();
@@ -405,16 +405,16 @@ module tb_perf
 
   // Back-to-back worms along one row
   task automatic run_line_rate();
-    int unsigned src;
-    int unsigned dst;
+    int unsigned     src;
+    int unsigned     dst;
     longint unsigned warmup;
     longint unsigned window;
-    real rate;
-    real injected_rate;
-    real target;
+    real             rate;
+    real             injected_rate;
+    real             target;
 
-    src = 0;
-    dst = COLS - 2;
+    src    = 0;
+    dst    = COLS - 2;
     warmup = 100;
     window = 1000;
     void'($value$plusargs("WARMUP=%d", warmup));
@@ -435,18 +435,17 @@ module tb_perf
     end
     wait_cycles(warmup);
     window_start = cycle + 1;
-    window_end = window_start + window;
+    window_end   = window_start + window;
     $display("line_rate: measuring cycles %0d to %0d", window_start, window_end - 1);
     wait_cycles(window + 1);
     line_source_open = 1'b0;
 
     // Report the ejection rate
-    rate = real'(ejected_in_window) / real'(window);
-    injected_rate = real'(injected_in_window) / real'(window);
+    rate             = real'(ejected_in_window) / real'(window);
+    injected_rate    = real'(injected_in_window) / real'(window);
     $display("line_rate: %0d flits ejected and %0d accepted (%s flit/cycle) in %0d cycles",
              ejected_in_window, injected_in_window, fixed3(injected_rate), window);
-    report($sformatf("line_rate_depth%0d", FIFO_DEPTH), rate, "flit/cycle", target,
-           rate >= target);
+    report($sformatf("line_rate_depth%0d", FIFO_DEPTH), rate, "flit/cycle", target, rate >= target);
     if (rate < target) begin
       $error("line rate %s flit/cycle is below %s", fixed3(rate), fixed3(target));
       errors++;
@@ -455,8 +454,8 @@ module tb_perf
   endtask
 
   task automatic saturate_line(int unsigned src, int unsigned dst);
-    line_src = src;
-    line_dst = dst;
+    line_src         = src;
+    line_dst         = dst;
     line_source_open = 1'b1;
   endtask
 
@@ -469,20 +468,20 @@ module tb_perf
 
   // Single packets at zero load
   task automatic run_zero_load(int unsigned len);
-    int unsigned pairs_src[$];
-    int unsigned pairs_dst[$];
-    int unsigned src;
-    int unsigned dst;
-    int unsigned h;
+    int unsigned     pairs_src  [$];
+    int unsigned     pairs_dst  [$];
+    int unsigned     src;
+    int unsigned     dst;
+    int unsigned     h;
     longint unsigned expected;
     longint unsigned hop_sum;
     longint unsigned cycle_sum;
     longint unsigned offset_max;
-    real per_hop;
-    real rate;
-    real min_rate;
-    bit exact;
-    packet_t packet;
+    real             per_hop;
+    real             rate;
+    real             min_rate;
+    bit              exact;
+    packet_t         packet;
 
     $display("zero_load: %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, %0d-flit packets", COLS, ROWS,
              FLIT_W, FIFO_DEPTH, len);
@@ -493,7 +492,9 @@ module tb_perf
       do begin
         src = $urandom_range(TILES - 1, 0);
         dst = $urandom_range(TILES - 1, 0);
-      end while (hops(src, dst) != h);
+      end while (hops(
+          src, dst
+      ) != h);
       pairs_src.push_back(src);
       pairs_dst.push_back(dst);
     end
@@ -507,15 +508,15 @@ module tb_perf
     pairs_dst.push_back(COLS - 1);
 
     // Send each packet alone and check its head latency
-    exact = 1'b1;
+    exact      = 1'b1;
     offset_max = 0;
-    min_rate = 1.0;
-    hop_sum = 0;
-    cycle_sum = 0;
+    min_rate   = 1.0;
+    hop_sum    = 0;
+    cycle_sum  = 0;
     foreach (pairs_src[i]) begin
-      src = pairs_src[i];
-      dst = pairs_dst[i];
-      h = hops(src, dst);
+      src      = pairs_src[i];
+      dst      = pairs_dst[i];
+      h        = hops(src, dst);
       expected = HEAD_OFFSET + HOP_CYCLES * 64'(h);
       @(negedge clk);
       packet = make_packet(src, dst, len);
@@ -524,8 +525,9 @@ module tb_perf
       $display("zero_load: tile %0d to tile %0d, %0d hops, head latency %0d, expected %0d", src,
                dst, h, last_latency, expected);
       if (last_latency != expected) begin
-        $error("packet %0d from tile %0d to tile %0d over %0d hops: head offered %0d cycles after acceptance, expected %0d",
-               packet.id, src, dst, h, last_latency, expected);
+        $error(
+            "packet %0d from tile %0d to tile %0d over %0d hops: head offered %0d cycles after acceptance, expected %0d",
+            packet.id, src, dst, h, last_latency, expected);
         errors++;
         exact = 1'b0;
       end
@@ -557,12 +559,12 @@ module tb_perf
   task automatic run_saturation(string figure, real target);
     longint unsigned warmup;
     longint unsigned window;
-    real throughput;
-    real injected_rate;
-    int unsigned sources;
+    real             throughput;
+    real             injected_rate;
+    int unsigned     sources;
 
-    warmup = 2000;
-    window = 10000;
+    warmup  = 2000;
+    window  = 10000;
     sources = enabled_list.size();
     void'($value$plusargs("WARMUP=%d", warmup));
     void'($value$plusargs("WINDOW=%d", window));
@@ -580,11 +582,11 @@ module tb_perf
     // Offer at every enabled source
     for (int t = 0; t < TILES; t++) saturate[t] = enabled[t];
     while (cycle < 64 || (inj_tready & enabled) == '0) @(posedge clk);
-    last_eject = cycle;
+    last_eject   = cycle;
     window_start = cycle + warmup + 1;
-    window_end = window_start + window;
-    $display("saturation: warm-up %0d cycles, measuring cycles %0d to %0d", warmup,
-             window_start, window_end - 1);
+    window_end   = window_start + window;
+    $display("saturation: warm-up %0d cycles, measuring cycles %0d to %0d", warmup, window_start,
+             window_end - 1);
     while (cycle < window_start) wait_moving();
     for (int quarter = 1; quarter <= 4; quarter++) begin
       while (cycle < window_start + window * quarter / 4) wait_moving();
@@ -595,20 +597,20 @@ module tb_perf
 
     // Stop the sources and drain
     for (int t = 0; t < TILES; t++) saturate[t] = 1'b0;
-    throughput = real'(ejected_in_window) / real'(window) / real'(sources);
+    throughput    = real'(ejected_in_window) / real'(window) / real'(sources);
     injected_rate = real'(injected_in_window) / real'(window) / real'(sources);
     $display("saturation: %0d flits ejected and %0d accepted in %0d cycles at %0d tiles",
              ejected_in_window, injected_in_window, window, sources);
     report(figure, throughput, "flit/node/cycle", target, throughput >= target);
-    $display("saturation: accepted injection %s flit/node/cycle, window %0d cycles after %0d warm-up",
-             fixed3(injected_rate), window, warmup);
+    $display(
+        "saturation: accepted injection %s flit/node/cycle, window %0d cycles after %0d warm-up",
+        fixed3(injected_rate), window, warmup);
     if (pattern_name != "") begin
       $display("MODEL %s enabled %0d bisection %s channel_load %s", pattern_name, sources,
                bound_text(pattern.bisection), bound_text(pattern.channel_load));
     end
     if (throughput < target) begin
-      $error("%s %s flit/node/cycle is below %s", figure, fixed3(throughput),
-             fixed3(target));
+      $error("%s %s flit/node/cycle is below %s", figure, fixed3(throughput), fixed3(target));
       errors++;
     end
     $display("saturation: draining %0d packets", pending.num());
@@ -634,8 +636,8 @@ module tb_perf
     line_source_open = 1'b0;
     watchdog = 200000;
     for (int t = 0; t < TILES; t++) begin
-      saturate[t] = 1'b0;
-      sink_beat[t] = 0;
+      saturate[t]          = 1'b0;
+      sink_beat[t]         = 0;
       sink_head_offered[t] = 1'b0;
     end
 
@@ -647,9 +649,9 @@ module tb_perf
              perf_kind, COLS, ROWS, FLIT_W, FIFO_DEPTH, watchdog);
 
     // Take the boot faults, every tile enabled without a pattern
-    harvest = '0;
+    harvest    = '0;
     retire_req = '0;
-    enabled = '1;
+    enabled    = '1;
     if (pattern_name != "") load_pattern();
     for (int t = 0; t < TILES; t++) begin
       if (enabled[t]) enabled_list.push_back(t);
@@ -672,11 +674,11 @@ module tb_perf
     $display("%s: boot done at cycle %0d", test_name, cycle);
 
     case (perf_kind)
-      "line_rate": run_line_rate();
+      "line_rate":         run_line_rate();
       "zero_load_latency": run_zero_load(4);
-      "long_packet": run_zero_load(16);
-      "saturation": run_saturation("saturation_throughput", 0.30);
-      "harvest": run_saturation($sformatf("harvest_throughput_%s", pattern_name), 0.20);
+      "long_packet":       run_zero_load(16);
+      "saturation":        run_saturation("saturation_throughput", 0.30);
+      "harvest":           run_saturation($sformatf("harvest_throughput_%s", pattern_name), 0.20);
       default: begin
         $error("unknown performance test %s", perf_kind);
         errors++;

@@ -6,14 +6,14 @@ module tb_apb
 (
   input  logic                    clk_i,
   input  logic                    rst_ni,
-  output logic [APB_ADDR_W-1:0]   paddr_o,
+  output logic [  APB_ADDR_W-1:0] paddr_o,
   output logic                    psel_o,
   output logic                    penable_o,
   output logic                    pwrite_o,
-  output logic [APB_DATA_W-1:0]   pwdata_o,
+  output logic [  APB_DATA_W-1:0] pwdata_o,
   output logic [APB_DATA_W/8-1:0] pstrb_o,
-  output logic [2:0]              pprot_o,
-  input  logic [APB_DATA_W-1:0]   prdata_i,
+  output logic [             2:0] pprot_o,
+  input  logic [  APB_DATA_W-1:0] prdata_i,
   input  logic                    pready_i,
   input  logic                    pslverr_i
 );
@@ -37,10 +37,10 @@ module tb_apb
   end
 
   // Run one transfer, driven at falling edges to keep every simulator in step
-  task automatic access(input logic write, input logic [APB_ADDR_W-1:0] addr,
-                        input logic [APB_DATA_W-1:0] wdata,
-                        input logic [APB_DATA_W/8-1:0] strb, output logic [APB_DATA_W-1:0] rdata,
-                        output logic error, output int unsigned waits);
+  task automatic access (input logic write, input logic [APB_ADDR_W-1:0] addr,
+                         input logic [APB_DATA_W-1:0] wdata, input logic [APB_DATA_W/8-1:0] strb,
+                         output logic [APB_DATA_W-1:0] rdata, output logic error,
+                         output int unsigned waits);
     busy = 1'b1;
     @(negedge clk_i);
     paddr_o   = addr;
@@ -53,7 +53,7 @@ module tb_apb
     @(posedge clk_i);
     @(negedge clk_i);
     penable_o = 1'b1;
-    waits = 0;
+    waits     = 0;
     forever begin
       @(posedge clk_i);
       if (pready_i) break;
@@ -79,14 +79,14 @@ module tb_apb
 
   task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata,
                       output logic error, output int unsigned waits);
-    access(1'b0, addr, '0, '0, rdata, error, waits);
+    access (1'b0, addr, '0, '0, rdata, error, waits);
   endtask
 
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
                        input logic [APB_DATA_W/8-1:0] strb, output logic error,
                        output int unsigned waits);
     logic [APB_DATA_W-1:0] unused;
-    access(1'b1, addr, wdata, strb, unused, error, waits);
+    access (1'b1, addr, wdata, strb, unused, error, waits);
   endtask
 
   // Check the slave side
@@ -98,8 +98,12 @@ module tb_apb
     end
     if (!rst_ni) begin
       if (reset_edges != 0 && (pready_i !== 1'b0 || pslverr_i !== 1'b0 || prdata_i !== '0)) begin
-        env.fail($sformatf("APB outputs during reset: pready %0b pslverr %0b prdata 0x%08h",
-                           pready_i, pslverr_i, prdata_i));
+        env.fail($sformatf(
+                 "APB outputs during reset: pready %0b pslverr %0b prdata 0x%08h",
+                 pready_i,
+                 pslverr_i,
+                 prdata_i
+                 ));
       end
     end else begin
       if (!(psel_o && penable_o && pready_i && !pwrite_o) && prdata_i != '0) begin

@@ -4,19 +4,19 @@ module tb_link_monitor
   import bk_pkg::*;
   import tb_noc_pkg::*;
 #(
-  parameter int unsigned COLS     = 4,
-  parameter int unsigned ROWS     = 4,
-  parameter int unsigned FLIT_W   = 64,
+  parameter  int unsigned COLS    = 4,
+  parameter  int unsigned ROWS    = 4,
+  parameter  int unsigned FLIT_W  = 64,
   localparam int unsigned TILES   = COLS * ROWS,
   localparam int unsigned ENTRIES = TILES * NUM_PORTS * TILES
 ) (
-  input logic                                        clk_i,
-  input logic                                        rst_ni,
+  input logic                                            clk_i,
+  input logic                                            rst_ni,
   input link_ctl_t [TILES-1:0][NUM_DIRS-1:0]             link_ctl_i,
   input logic      [TILES-1:0][NUM_DIRS-1:0][FLIT_W-1:0] link_data_i,
   input logic      [TILES-1:0]                           ej_tvalid_i,
   input logic      [TILES-1:0]                           ej_tready_i,
-  input logic      [TILES-1:0][FLIT_W-1:0]               ej_tdata_i,
+  input logic      [TILES-1:0][  FLIT_W-1:0]             ej_tdata_i,
   input logic      [TILES-1:0]                           ej_tlast_i
 );
 
@@ -27,27 +27,27 @@ module tb_link_monitor
   localparam int unsigned TO_WEST = int'(PORT_WEST);
   localparam int unsigned TO_LOCAL = int'(PORT_LOCAL);
 
-  logic [7:0] legal[ENTRIES];
-  bit         table_loaded;
-  string      table_path;
+  logic        [7:0] legal        [ENTRIES];
+  bit                table_loaded;
+  string             table_path;
 
   // Track the open worm of each link
-  bit          worm_open[TILES][NUM_DIRS];
-  int unsigned worm_dst[TILES][NUM_DIRS];
-  bit          ej_open[TILES];
+  bit                worm_open    [  TILES]      [NUM_DIRS];
+  int unsigned       worm_dst     [  TILES]      [NUM_DIRS];
+  bit                ej_open      [  TILES];
 
   // Track each head's next router and input port by packet id
-  int unsigned hop_node[int unsigned];
-  int unsigned hop_port[int unsigned];
+  int unsigned       hop_node     [int unsigned];
+  int unsigned       hop_port     [int unsigned];
 
-  int unsigned link_flits;
-  int unsigned checked_hops;
+  int unsigned       link_flits;
+  int unsigned       checked_hops;
 
   function automatic int unsigned distance(int unsigned from_tile, int unsigned to_tile);
     int from_x = int'(from_tile % COLS);
     int from_y = int'(from_tile / COLS);
-    int to_x   = int'(to_tile % COLS);
-    int to_y   = int'(to_tile / COLS);
+    int to_x = int'(to_tile % COLS);
+    int to_y = int'(to_tile / COLS);
     return int'((from_x > to_x) ? from_x - to_x : to_x - from_x) +
            int'((from_y > to_y) ? from_y - to_y : to_y - from_y);
   endfunction
@@ -57,10 +57,10 @@ module tb_link_monitor
     int unsigned x = tile % COLS;
     int unsigned y = tile / COLS;
     case (dir)
-      TO_NORTH:   return (y + 1 < ROWS) ? tile + COLS : TILES;
-      TO_EAST:    return (x + 1 < COLS) ? tile + 1 : TILES;
-      TO_SOUTH:   return (y > 0) ? tile - COLS : TILES;
-      default: return (x > 0) ? tile - 1 : TILES;
+      TO_NORTH: return (y + 1 < ROWS) ? tile + COLS : TILES;
+      TO_EAST:  return (x + 1 < COLS) ? tile + 1 : TILES;
+      TO_SOUTH: return (y > 0) ? tile - COLS : TILES;
+      default:  return (x > 0) ? tile - 1 : TILES;
     endcase
   endfunction
 
@@ -70,11 +70,11 @@ module tb_link_monitor
 
   function automatic string port_name(int unsigned port);
     case (port)
-      TO_NORTH:   return "N";
-      TO_EAST:    return "E";
-      TO_SOUTH:   return "S";
-      TO_WEST:    return "W";
-      default: return "L";
+      TO_NORTH: return "N";
+      TO_EAST:  return "E";
+      TO_SOUTH: return "S";
+      TO_WEST:  return "W";
+      default:  return "L";
     endcase
   endfunction
 
@@ -85,28 +85,29 @@ module tb_link_monitor
   // Check one hop against the reference model's legal set
   function automatic void check_hop(int unsigned id, head_t head, int unsigned node,
                                     int unsigned out_port);
-    int unsigned in_port;
-    int unsigned dst;
-    int unsigned src;
-    logic [7:0]  mask;
+    int unsigned       in_port;
+    int unsigned       dst;
+    int unsigned       src;
+    logic        [7:0] mask;
     dst = dst_tile(head);
     src = int'(head.src.y) * COLS + int'(head.src.x);
     if (hop_node.exists(id)) begin
       if (hop_node[id] != node) begin
-        env.fail($sformatf("packet %0d: head seen at router %0d, expected at router %0d", id,
-                           node, hop_node[id]));
+        env.fail(
+            $sformatf(
+            "packet %0d: head seen at router %0d, expected at router %0d", id, node, hop_node[id]));
       end
       in_port = hop_port[id];
     end else begin
       if (src != node) begin
-        env.fail($sformatf("packet %0d: first hop at router %0d, its source is %0d", id, node,
-                           src));
+        env.fail($sformatf("packet %0d: first hop at router %0d, its source is %0d", id, node, src
+                 ));
       end
       in_port = TO_LOCAL;
     end
     if (in_port != TO_LOCAL && out_port == in_port) begin
-      env.fail($sformatf("packet %0d at router %0d turned back through %s", id, node,
-                         port_name(out_port)));
+      env.fail($sformatf(
+               "packet %0d at router %0d turned back through %s", id, node, port_name(out_port)));
     end
 
     if (env.check_grants && int'(head.dst.x) < COLS && int'(head.dst.y) < ROWS) begin
@@ -114,8 +115,18 @@ module tb_link_monitor
       checked_hops++;
       if (!mask[out_port]) begin
         env.fail($sformatf(
-                 "packet %0d at router %0d from %s to tile %0d took %s, legal set 0x%02h", id,
-                 node, port_name(in_port), dst, port_name(out_port), mask));
+                 "packet %0d at router %0d from %s to tile %0d took %s, legal set 0x%02h",
+                 id,
+                 node,
+                 port_name(
+                     in_port
+                 ),
+                 dst,
+                 port_name(
+                     out_port
+                 ),
+                 mask
+                 ));
       end
     end
 
@@ -161,34 +172,48 @@ module tb_link_monitor
             link_flits++;
             next = neighbor(tile, dir);
             if (next == TILES) begin
-              env.fail($sformatf("router %0d sent a flit off the mesh toward %s", tile,
-                                 port_name(dir)));
+              env.fail($sformatf(
+                       "router %0d sent a flit off the mesh toward %s", tile, port_name(dir)));
             end else if (env.tile_disabled[tile] || env.tile_disabled[next]) begin
-              env.fail($sformatf("flit on the link from router %0d to disabled router %0d",
-                                 tile, next));
+              env.fail($sformatf(
+                       "flit on the link from router %0d to disabled router %0d", tile, next));
             end
 
             // Check worm framing and minimal progress
             if (ctl.head) begin
               head = link_data_i[tile][dir][31:0];
               if (worm_open[tile][dir]) begin
-                env.fail($sformatf("head inside an open worm on link %0d %s", tile,
-                                   port_name(dir)));
+                env.fail($sformatf("head inside an open worm on link %0d %s", tile, port_name(dir)
+                         ));
               end
               worm_dst[tile][dir] = dst_tile(head);
               if (int'(head.dst.x) >= COLS || int'(head.dst.y) >= ROWS) begin
-                env.fail($sformatf("head for (%0d,%0d) outside the mesh on link %0d %s",
-                                   head.dst.x, head.dst.y, tile, port_name(dir)));
-              end else if (!env.route_around && next != TILES &&
-                           distance(next, worm_dst[tile][dir]) >=
-                           distance(tile, worm_dst[tile][dir])) begin
-                env.fail($sformatf("head for tile %0d on link %0d %s is not minimal",
-                                   worm_dst[tile][dir], tile, port_name(dir)));
+                env.fail($sformatf(
+                         "head for (%0d,%0d) outside the mesh on link %0d %s",
+                         head.dst.x,
+                         head.dst.y,
+                         tile,
+                         port_name(
+                             dir
+                         )
+                         ));
+              end else if (!env.route_around && next != TILES && distance(
+                      next, worm_dst[tile][dir]
+                  ) >= distance(
+                      tile, worm_dst[tile][dir]
+                  )) begin
+                env.fail($sformatf(
+                         "head for tile %0d on link %0d %s is not minimal",
+                         worm_dst[tile][dir],
+                         tile,
+                         port_name(
+                             dir
+                         )
+                         ));
               end
               check_hop(link_data_i[tile][dir][63:32], head, tile, dir);
             end else if (!worm_open[tile][dir]) begin
-              env.fail($sformatf("body flit outside a worm on link %0d %s", tile,
-                                 port_name(dir)));
+              env.fail($sformatf("body flit outside a worm on link %0d %s", tile, port_name(dir)));
             end
             worm_open[tile][dir] = !ctl.tail;
           end

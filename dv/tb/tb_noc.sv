@@ -30,49 +30,49 @@ module tb_noc
   localparam logic [3:0] PHASE_RESUME_VALUE = 4'd5;
   localparam logic [3:0] PHASE_RUN_VALUE = 4'd6;
 
-  logic clk;
-  logic rst_n;
+  logic                                           clk;
+  logic                                           rst_n;
 
-  logic      [TILES-1:0]             inj_tvalid;
-  logic      [TILES-1:0]             inj_tready;
-  logic      [TILES-1:0][FLIT_W-1:0] inj_tdata;
-  logic      [TILES-1:0]             inj_tlast;
-  logic      [TILES-1:0]             ej_tvalid;
-  logic      [TILES-1:0]             ej_tready;
-  logic      [TILES-1:0][FLIT_W-1:0] ej_tdata;
-  logic      [TILES-1:0]             ej_tlast;
-  logic      [TILES-1:0]             err_valid;
-  logic      [TILES-1:0]             err_ready;
-  err_resp_t [TILES-1:0]             err_data;
-  logic      [TILES-1:0]             harvest;
-  logic      [TILES-1:0]             retire_req;
-  logic      [TILES-1:0]             retire_ack;
-  logic      [TILES-1:0]             source_busy;
+  logic            [       TILES-1:0]             inj_tvalid;
+  logic            [       TILES-1:0]             inj_tready;
+  logic            [       TILES-1:0][FLIT_W-1:0] inj_tdata;
+  logic            [       TILES-1:0]             inj_tlast;
+  logic            [       TILES-1:0]             ej_tvalid;
+  logic            [       TILES-1:0]             ej_tready;
+  logic            [       TILES-1:0][FLIT_W-1:0] ej_tdata;
+  logic            [       TILES-1:0]             ej_tlast;
+  logic            [       TILES-1:0]             err_valid;
+  logic            [       TILES-1:0]             err_ready;
+  err_resp_t       [       TILES-1:0]             err_data;
+  logic            [       TILES-1:0]             harvest;
+  logic            [       TILES-1:0]             retire_req;
+  logic            [       TILES-1:0]             retire_ack;
+  logic            [       TILES-1:0]             source_busy;
 
-  logic [APB_ADDR_W-1:0]   paddr;
-  logic                    psel;
-  logic                    penable;
-  logic                    pwrite;
-  logic [APB_DATA_W-1:0]   pwdata;
-  logic [APB_DATA_W/8-1:0] pstrb;
-  logic [2:0]              pprot;
-  logic [APB_DATA_W-1:0]   prdata;
-  logic                    pready;
-  logic                    pslverr;
+  logic            [  APB_ADDR_W-1:0]             paddr;
+  logic                                           psel;
+  logic                                           penable;
+  logic                                           pwrite;
+  logic            [  APB_DATA_W-1:0]             pwdata;
+  logic            [APB_DATA_W/8-1:0]             pstrb;
+  logic            [             2:0]             pprot;
+  logic            [  APB_DATA_W-1:0]             prdata;
+  logic                                           pready;
+  logic                                           pslverr;
 
-  string           test_name;
-  string           pattern_name;
-  fault_pattern_t  pattern;
-  longint unsigned watchdog;
-  int unsigned     stall_limit;
-  longint unsigned release_cycle;
-  longint unsigned first_accept;
-  logic [TILES-1:0] ack_expected;
-  logic [TILES-1:0] ack_seen;
+  string                                          test_name;
+  string                                          pattern_name;
+  fault_pattern_t                                 pattern;
+  longint unsigned                                watchdog;
+  int unsigned                                    stall_limit;
+  longint unsigned                                release_cycle;
+  longint unsigned                                first_accept;
+  logic            [       TILES-1:0]             ack_expected;
+  logic            [       TILES-1:0]             ack_seen;
 
   // Skip the first clock edge of a reset in output checks, because a flop whose reset net
   // starts low from a random initial state sees no falling edge and resets only at that edge.
-  int unsigned reset_edges;
+  int unsigned                                    reset_edges;
 
   // Generate the clock
   initial begin
@@ -86,89 +86,89 @@ module tb_noc
   end
 
   bk_noc #(
-    .COLS       (COLS),
-    .ROWS       (ROWS),
-    .FLIT_W     (FLIT_W),
-    .FIFO_DEPTH (FIFO_DEPTH)
+    .COLS      (COLS),
+    .ROWS      (ROWS),
+    .FLIT_W    (FLIT_W),
+    .FIFO_DEPTH(FIFO_DEPTH)
   ) dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .inj_tvalid_i (inj_tvalid),
-    .inj_tready_o (inj_tready),
-    .inj_tdata_i  (inj_tdata),
-    .inj_tlast_i  (inj_tlast),
-    .ej_tvalid_o  (ej_tvalid),
-    .ej_tready_i  (ej_tready),
-    .ej_tdata_o   (ej_tdata),
-    .ej_tlast_o   (ej_tlast),
-    .err_valid_o  (err_valid),
-    .err_ready_i  (err_ready),
-    .err_data_o   (err_data),
-    .harvest_i    (harvest),
-    .retire_req_i (retire_req),
-    .retire_ack_o (retire_ack),
-    .paddr_i      (paddr),
-    .psel_i       (psel),
-    .penable_i    (penable),
-    .pwrite_i     (pwrite),
-    .pwdata_i     (pwdata),
-    .pstrb_i      (pstrb),
-    .pprot_i      (pprot),
-    .prdata_o     (prdata),
-    .pready_o     (pready),
-    .pslverr_o    (pslverr)
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .inj_tvalid_i(inj_tvalid),
+    .inj_tready_o(inj_tready),
+    .inj_tdata_i (inj_tdata),
+    .inj_tlast_i (inj_tlast),
+    .ej_tvalid_o (ej_tvalid),
+    .ej_tready_i (ej_tready),
+    .ej_tdata_o  (ej_tdata),
+    .ej_tlast_o  (ej_tlast),
+    .err_valid_o (err_valid),
+    .err_ready_i (err_ready),
+    .err_data_o  (err_data),
+    .harvest_i   (harvest),
+    .retire_req_i(retire_req),
+    .retire_ack_o(retire_ack),
+    .paddr_i     (paddr),
+    .psel_i      (psel),
+    .penable_i   (penable),
+    .pwrite_i    (pwrite),
+    .pwdata_i    (pwdata),
+    .pstrb_i     (pstrb),
+    .pprot_i     (pprot),
+    .prdata_o    (prdata),
+    .pready_o    (pready),
+    .pslverr_o   (pslverr)
   );
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
     tb_tile #(
-      .TILE   (tile),
-      .FLIT_W (FLIT_W)
+      .TILE  (tile),
+      .FLIT_W(FLIT_W)
     ) u_tile (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .inj_tvalid_o (inj_tvalid[tile]),
-      .inj_tready_i (inj_tready[tile]),
-      .inj_tdata_o  (inj_tdata[tile]),
-      .inj_tlast_o  (inj_tlast[tile]),
-      .ej_tvalid_i  (ej_tvalid[tile]),
-      .ej_tready_o  (ej_tready[tile]),
-      .ej_tdata_i   (ej_tdata[tile]),
-      .ej_tlast_i   (ej_tlast[tile]),
-      .err_valid_i  (err_valid[tile]),
-      .err_ready_o  (err_ready[tile]),
-      .err_data_i   (err_data[tile]),
-      .busy_o       (source_busy[tile])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .inj_tvalid_o(inj_tvalid[tile]),
+      .inj_tready_i(inj_tready[tile]),
+      .inj_tdata_o (inj_tdata[tile]),
+      .inj_tlast_o (inj_tlast[tile]),
+      .ej_tvalid_i (ej_tvalid[tile]),
+      .ej_tready_o (ej_tready[tile]),
+      .ej_tdata_i  (ej_tdata[tile]),
+      .ej_tlast_i  (ej_tlast[tile]),
+      .err_valid_i (err_valid[tile]),
+      .err_ready_o (err_ready[tile]),
+      .err_data_i  (err_data[tile]),
+      .busy_o      (source_busy[tile])
     );
   end
 
   tb_apb u_apb (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .paddr_o   (paddr),
-    .psel_o    (psel),
-    .penable_o (penable),
-    .pwrite_o  (pwrite),
-    .pwdata_o  (pwdata),
-    .pstrb_o   (pstrb),
-    .pprot_o   (pprot),
-    .prdata_i  (prdata),
-    .pready_i  (pready),
-    .pslverr_i (pslverr)
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .paddr_o  (paddr),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .pwdata_o (pwdata),
+    .pstrb_o  (pstrb),
+    .pprot_o  (pprot),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
   );
 
   tb_link_monitor #(
-    .COLS   (COLS),
-    .ROWS   (ROWS),
-    .FLIT_W (FLIT_W)
+    .COLS  (COLS),
+    .ROWS  (ROWS),
+    .FLIT_W(FLIT_W)
   ) u_monitor (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .link_ctl_i  (dut.link_out_ctl),
-    .link_data_i (dut.link_out_data),
-    .ej_tvalid_i (ej_tvalid),
-    .ej_tready_i (ej_tready),
-    .ej_tdata_i  (ej_tdata),
-    .ej_tlast_i  (ej_tlast)
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .link_ctl_i (dut.link_out_ctl),
+    .link_data_i(dut.link_out_data),
+    .ej_tvalid_i(ej_tvalid),
+    .ej_tready_i(ej_tready),
+    .ej_tdata_i (ej_tdata),
+    .ej_tlast_i (ej_tlast)
   );
 
   // Check outputs during reset and unrequested acknowledges
@@ -177,13 +177,16 @@ module tb_noc
     if (!rst_n) begin
       if (reset_edges != 0 &&
           (inj_tready !== '0 || ej_tvalid !== '0 || err_valid !== '0 || retire_ack !== '0)) begin
-        env.fail($sformatf("outputs high during reset: inj_tready 0x%0h ej_tvalid 0x%0h",
-                           inj_tready, ej_tvalid));
+        env.fail(
+            $sformatf(
+            "outputs high during reset: inj_tready 0x%0h ej_tvalid 0x%0h", inj_tready, ej_tvalid));
         env.fail($sformatf("  err_valid 0x%0h retire_ack 0x%0h", err_valid, retire_ack));
       end
     end else if ((retire_ack & ~ack_expected) != '0) begin
-      env.fail($sformatf("retire_ack 0x%0h raised for a tile that did not request it",
-                         retire_ack & ~ack_expected));
+      env.fail(
+          $sformatf(
+          "retire_ack 0x%0h raised for a tile that did not request it", retire_ack & ~ack_expected
+          ));
     end
   end
 
@@ -223,8 +226,8 @@ module tb_noc
     int unsigned waits;
     u_apb.read(addr, rdata, error, waits);
     if (error != expect_error) begin
-      env.fail($sformatf("APB read of 0x%05h: pslverr %0b, expected %0b", addr, error,
-                         expect_error));
+      env.fail($sformatf("APB read of 0x%05h: pslverr %0b, expected %0b", addr, error, expect_error
+               ));
     end
     if (expect_no_wait && waits != 0) begin
       env.fail($sformatf("APB read of 0x%05h took %0d wait states", addr, waits));
@@ -238,8 +241,8 @@ module tb_noc
     int unsigned waits;
     u_apb.write(addr, wdata, strb, error, waits);
     if (error != expect_error) begin
-      env.fail($sformatf("APB write of 0x%05h: pslverr %0b, expected %0b", addr, error,
-                         expect_error));
+      env.fail($sformatf("APB write of 0x%05h: pslverr %0b, expected %0b", addr, error, expect_error
+               ));
     end
     if (expect_no_wait && waits != 0) begin
       env.fail($sformatf("APB write of 0x%05h took %0d wait states", addr, waits));
@@ -265,7 +268,7 @@ module tb_noc
   // Release at a falling edge, so the next rising edge starts the first cycle
   task automatic release_reset();
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n        = 1'b1;
     first_accept = 0;
     @(posedge clk);
     release_cycle = env.cycle;
@@ -273,14 +276,13 @@ module tb_noc
 
   // Poll the epoch register until the run phase
   task automatic wait_boot();
-    logic [31:0]     epoch;
-    int unsigned     reads = 0;
-    longint unsigned last_boot_read = 0;
+    logic            [31:0] epoch;
+    int unsigned            reads = 0;
+    longint unsigned        last_boot_read = 0;
     forever begin
       apb_read(global_addr(REG_EPOCH), epoch, 0, reads != 0);
       if (reads++ == 0 && epoch[3:0] != PHASE_BOOT_VALUE) begin
-        env.fail($sformatf("first access after reset reads phase %0d, expected boot",
-                           epoch[3:0]));
+        env.fail($sformatf("first access after reset reads phase %0d, expected boot", epoch[3:0]));
       end
       if (epoch[3:0] == PHASE_RUN_VALUE) break;
       if (epoch[3:0] > PHASE_RESUME_VALUE) begin
@@ -295,15 +297,22 @@ module tb_noc
     $display("cycle %0d: boot done %0d cycles after reset, %0d epoch reads", env.cycle,
              env.cycle - release_cycle, reads);
     if (first_accept != 0 && first_accept <= last_boot_read) begin
-      env.fail($sformatf("stream beat taken in cycle %0d, epoch register read boot in cycle %0d",
-                         first_accept, last_boot_read));
+      env.fail($sformatf(
+               "stream beat taken in cycle %0d, epoch register read boot in cycle %0d",
+               first_accept,
+               last_boot_read
+               ));
     end
 
     // The resume command reaches the far corner of the tree within D + 2 cycles of the run phase
     repeat (COLS + ROWS) @(posedge clk);
     if ((retire_ack & ack_expected) != ack_expected) begin
-      env.fail($sformatf("retire_ack 0x%0h %0d cycles after the run phase, expected 0x%0h",
-                         retire_ack, COLS + ROWS, ack_expected));
+      env.fail($sformatf(
+               "retire_ack 0x%0h %0d cycles after the run phase, expected 0x%0h",
+               retire_ack,
+               COLS + ROWS,
+               ack_expected
+               ));
     end
   endtask
 
@@ -327,9 +336,9 @@ module tb_noc
       return;
     end
     for (int unsigned tile = 0; tile < TILES; tile++) begin
-      harvest[tile] = pattern.harvest[tile];
-      retire_req[tile] = pattern.retire[tile];
-      ack_expected[tile] = pattern.retire[tile];
+      harvest[tile]           = pattern.harvest[tile];
+      retire_req[tile]        = pattern.retire[tile];
+      ack_expected[tile]      = pattern.retire[tile];
       env.tile_disabled[tile] = !pattern.enabled[tile];
     end
     env.route_around = 1'b1;
@@ -355,15 +364,15 @@ module tb_noc
       progress = env.accepted_count + env.refused_count + env.delivered_count + env.err_count;
       if (progress != last_progress) begin
         last_progress = progress;
-        quiet = 0;
+        quiet         = 0;
       end else if (++quiet == stall_limit) begin
         env.fail($sformatf("%s: no progress for %0d cycles", phase, stall_limit));
         env.report_outstanding();
         return;
       end
       if ((env.cycle - start) % 5000 == 0) begin
-        $display("cycle %0d: %s: %0d delivered, %0d error responses, %0d outstanding",
-                 env.cycle, phase, env.delivered_count, env.err_count, env.outstanding());
+        $display("cycle %0d: %s: %0d delivered, %0d error responses, %0d outstanding", env.cycle,
+                 phase, env.delivered_count, env.err_count, env.outstanding());
       end
     end
 
@@ -373,8 +382,9 @@ module tb_noc
       if (!dut.tree_up_out[0].idle) saw_busy = 1'b1;
     end
     if (u_monitor.in_flight() != 0) begin
-      env.fail($sformatf("%s: %0d heads still inside the network after delivery", phase,
-                         u_monitor.in_flight()));
+      env.fail($sformatf(
+               "%s: %0d heads still inside the network after delivery", phase, u_monitor.in_flight()
+               ));
     end
 
     // The drain report reaching the root follows the traffic
@@ -382,8 +392,8 @@ module tb_noc
       env.fail($sformatf("%s: the control tree reports the mesh busy after delivery", phase));
     end
     if (env.delivered_count != delivered_before && !saw_busy) begin
-      env.fail($sformatf("%s: the control tree never reported the mesh busy during traffic",
-                         phase));
+      env.fail($sformatf("%s: the control tree never reported the mesh busy during traffic", phase
+               ));
     end
     $display("cycle %0d: %s done: %0d delivered, %0d refused, %0d error responses in total",
              env.cycle, phase, env.delivered_count, env.refused_count, env.err_count);
@@ -391,7 +401,7 @@ module tb_noc
 
   // Run every pair at four lengths
   task automatic test_all_pairs();
-    int unsigned lengths[4] = '{1, 2, 4, 16};
+    int unsigned lengths   [4] = '{1, 2, 4, 16};
     int unsigned total = 0;
     foreach (lengths[index]) begin
       for (int unsigned src = 0; src < TILES; src++) begin
@@ -415,8 +425,12 @@ module tb_noc
     env.queue_uniform(count, 4, 1);
     drain("uniform random");
     if (env.delivered_count + env.refused_count != count) begin
-      env.fail($sformatf("%0d delivered and %0d refused of %0d packets", env.delivered_count,
-                         env.refused_count, count));
+      env.fail($sformatf(
+               "%0d delivered and %0d refused of %0d packets",
+               env.delivered_count,
+               env.refused_count,
+               count
+               ));
     end
   endtask
 
@@ -438,8 +452,12 @@ module tb_noc
     end
     drain("refusal codes");
     if (env.refused_count != 8 * TILES || env.err_count != 8 * TILES) begin
-      env.fail($sformatf("%0d refused and %0d error responses, expected %0d each",
-                         env.refused_count, env.err_count, 8 * TILES));
+      env.fail($sformatf(
+               "%0d refused and %0d error responses, expected %0d each",
+               env.refused_count,
+               env.err_count,
+               8 * TILES
+               ));
     end
   endtask
 
@@ -451,7 +469,7 @@ module tb_noc
     // Queue refusals behind an error channel that is never ready
     $display("cycle %0d: holding err_ready low at tile %0d", env.cycle, stalled_tile);
     env.err_ready_pct[stalled_tile] = 0;
-    env.gap_pct[stalled_tile] = 0;
+    env.gap_pct[stalled_tile]       = 0;
     repeat (2) @(posedge clk);
     for (int unsigned index = 0; index < 6; index++) begin
       void'(env.send(stalled_tile, COLS + index % 4, 0, 1));
@@ -465,23 +483,33 @@ module tb_noc
     $display("cycle %0d: %0d packets taken during the stall", env.cycle, taken);
     if (!err_valid[stalled_tile]) env.fail("no error response waiting at the stalled tile");
     if (taken < 2 || taken > 3) begin
-      env.fail($sformatf("%0d packets taken while the error channel was full, expected 2 or 3",
-                         taken));
+      env.fail($sformatf(
+               "%0d packets taken while the error channel was full, expected 2 or 3", taken));
     end
     if (inj_tready[stalled_tile]) begin
       env.fail("inj_tready high while the error channel is full and a response is due");
     end
 
     // Release the channel and take every response in order
-    env.check_err_stall = 0;
+    env.check_err_stall             = 0;
     env.err_ready_pct[stalled_tile] = 100;
     drain("error channel stall");
   endtask
 
   task automatic test_tlast_mismatch();
     int unsigned cases[][2] = '{
-        '{16, 1}, '{16, 8}, '{4, 3}, '{2, 1}, '{16, 15},
-        '{1, 2}, '{1, 40}, '{4, 5}, '{16, 17}, '{16, 48}, '{3, 30}};
+        '{16, 1},
+        '{16, 8},
+        '{4, 3},
+        '{2, 1},
+        '{16, 15},
+        '{1, 2},
+        '{1, 40},
+        '{4, 5},
+        '{16, 17},
+        '{16, 48},
+        '{3, 30}
+    };
     env.random_knobs(0, 1);
     for (int unsigned src = 0; src < TILES; src++) begin
       foreach (cases[index]) begin
@@ -497,8 +525,13 @@ module tb_noc
     env.shuffle_sources();
     drain("gapless mismatches");
     if (env.delivered_count != 22 * TILES || env.err_count != 14 * TILES) begin
-      env.fail($sformatf("%0d delivered and %0d error responses, expected %0d and %0d",
-                         env.delivered_count, env.err_count, 22 * TILES, 14 * TILES));
+      env.fail($sformatf(
+               "%0d delivered and %0d error responses, expected %0d and %0d",
+               env.delivered_count,
+               env.err_count,
+               22 * TILES,
+               14 * TILES
+               ));
     end
     env.random_knobs(1, 1);
     env.queue_uniform(50 * TILES / 4, 40, 1);
@@ -523,16 +556,21 @@ module tb_noc
     for (int unsigned src = 0; src < TILES; src++) env.err_ready_pct[src] = 40;
     drain("mismatches behind a full error channel");
     if (env.delivered_count != 6 * TILES || env.err_count != 7 * TILES) begin
-      env.fail($sformatf("%0d delivered and %0d error responses, expected %0d and %0d",
-                         env.delivered_count, env.err_count, 6 * TILES, 7 * TILES));
+      env.fail($sformatf(
+               "%0d delivered and %0d error responses, expected %0d and %0d",
+               env.delivered_count,
+               env.err_count,
+               6 * TILES,
+               7 * TILES
+               ));
     end
   endtask
 
   // Reset in traffic, then access and offer a beat in the first cycle after it
   task automatic reset_in_traffic();
-    logic [31:0] scratch;
-    int unsigned run_cycles = $urandom_range(1500, 300);
-    int unsigned reset_cycles = $urandom_range(8, 1);
+    logic        [31:0] scratch;
+    int unsigned        run_cycles = $urandom_range(1500, 300);
+    int unsigned        reset_cycles = $urandom_range(8, 1);
 
     scratch = $urandom | 32'h1;
     apb_write(global_addr(REG_SCRATCH), scratch);
@@ -611,7 +649,7 @@ module tb_noc
     scratch = 32'h0;
     for (int unsigned index = 0; index < 40; index++) begin
       logic [31:0] value = $urandom;
-      logic [3:0]  strb = (index == 0) ? 4'hF : 4'($urandom);
+      logic [ 3:0] strb = (index == 0) ? 4'hF : 4'($urandom);
       for (int unsigned lane = 0; lane < 4; lane++) begin
         if (strb[lane]) scratch[lane*8+:8] = value[lane*8+:8];
       end
@@ -647,7 +685,7 @@ module tb_noc
 
   // Run every pair of a fault pattern, disabled tiles included
   task automatic test_region_pairs();
-    int unsigned lengths[3] = '{1, 4, 16};
+    int unsigned lengths       [3] = '{1, 4, 16};
     int unsigned delivered = 0;
     int unsigned refused = 0;
     foreach (lengths[index]) begin
@@ -663,9 +701,15 @@ module tb_noc
     drain("region pairs");
     if (env.delivered_count != delivered || env.refused_count != refused ||
         env.err_count != refused) begin
-      env.fail($sformatf("%0d delivered, %0d refused, %0d error responses, expected %0d, %0d, %0d",
-                         env.delivered_count, env.refused_count, env.err_count, delivered,
-                         refused, refused));
+      env.fail($sformatf(
+               "%0d delivered, %0d refused, %0d error responses, expected %0d, %0d, %0d",
+               env.delivered_count,
+               env.refused_count,
+               env.err_count,
+               delivered,
+               refused,
+               refused
+               ));
     end
   endtask
 
@@ -688,8 +732,12 @@ module tb_noc
     end
     drain("random traffic around regions");
     if (env.delivered_count + env.refused_count != count) begin
-      env.fail($sformatf("%0d delivered and %0d refused of %0d packets", env.delivered_count,
-                         env.refused_count, count));
+      env.fail($sformatf(
+               "%0d delivered and %0d refused of %0d packets",
+               env.delivered_count,
+               env.refused_count,
+               count
+               ));
     end
   endtask
 
@@ -708,10 +756,10 @@ module tb_noc
   task automatic test_flows();
     string       flow_text;
     string       length_text;
-    string       flows[$];
-    string       lengths[$];
-    int unsigned sources[$];
-    int unsigned targets[$];
+    string       flows        [$];
+    string       lengths      [$];
+    int unsigned sources      [$];
+    int unsigned targets      [$];
     int unsigned repeats = 40;
     int unsigned total = 0;
     if (!$value$plusargs("FLOWS=%s", flow_text)) begin
@@ -729,8 +777,9 @@ module tb_noc
       int unsigned src_y;
       int unsigned dst_x;
       int unsigned dst_y;
-      if ($sscanf(flows[index], "%d,%d>%d,%d", src_x, src_y, dst_x, dst_y) != 4 ||
-          src_x >= COLS || src_y >= ROWS || dst_x >= COLS || dst_y >= ROWS) begin
+      if ($sscanf(
+              flows[index], "%d,%d>%d,%d", src_x, src_y, dst_x, dst_y
+          ) != 4 || src_x >= COLS || src_y >= ROWS || dst_x >= COLS || dst_y >= ROWS) begin
         env.fail($sformatf("cannot read flow '%s'", flows[index]));
         return;
       end
@@ -748,7 +797,7 @@ module tb_noc
 
     // Queue every repeat at once, so all sources start in one cycle and send gapless
     for (int unsigned round = 0; round < repeats; round++) begin
-      int unsigned len = lengths[round % lengths.size()].atoi();
+      int unsigned len = lengths[round%lengths.size()].atoi();
       foreach (sources[index]) begin
         void'(env.send_to(sources[index], targets[index], len));
         total++;
@@ -772,9 +821,9 @@ module tb_noc
     env.check_grants = 0;
     $display("grant-legality monitor off: the mesh does not route around disabled tiles yet");
     $display("tile %0d disabled by its %s", disabled, by_request ? "retire request" : "fuse");
-    harvest[disabled] = !by_request;
-    retire_req[disabled] = by_request;
-    ack_expected[disabled] = by_request;
+    harvest[disabled]           = !by_request;
+    retire_req[disabled]        = by_request;
+    ack_expected[disabled]      = by_request;
     env.tile_disabled[disabled] = 1'b1;
     repeat (3) @(posedge clk);
     release_reset();
@@ -783,8 +832,17 @@ module tb_noc
     // Send from the disabled tile, one packet also malformed
     env.random_knobs(1, 1);
     for (int unsigned index = 0; index < 10; index++) begin
-      void'(env.send(disabled, $urandom_range(COLS - 1, 0), $urandom_range(ROWS - 1, 0),
-                     $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send(
+          disabled,
+          $urandom_range(
+              COLS - 1, 0
+          ),
+          $urandom_range(
+              ROWS - 1, 0
+          ),
+          $urandom_range(
+              PACKET_MAX_LEN, 1)
+      ));
     end
     void'(env.send(disabled, 15, 15, 0, 3));
 
@@ -798,19 +856,18 @@ module tb_noc
       env.fail($sformatf("%0d packets refused, expected 11", env.refused_count));
     end
     if (retire_ack != ack_expected) begin
-      env.fail($sformatf("retire_ack 0x%0h at the end, expected 0x%0h", retire_ack,
-                         ack_expected));
+      env.fail($sformatf("retire_ack 0x%0h at the end, expected 0x%0h", retire_ack, ack_expected));
     end
   endtask
 
   initial begin
-    env = new(COLS, ROWS, FLIT_W);
-    rst_n = 1'b1;
-    harvest = '0;
-    retire_req = '0;
+    env          = new(COLS, ROWS, FLIT_W);
+    rst_n        = 1'b1;
+    harvest      = '0;
+    retire_req   = '0;
     ack_expected = '0;
-    watchdog = 400000;
-    stall_limit = 20000;
+    watchdog     = 400000;
+    stall_limit  = 20000;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all_pairs";
     if (!$value$plusargs("PATTERN=%s", pattern_name)) pattern_name = "";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
@@ -846,8 +903,8 @@ module tb_noc
     endcase
 
     if (env.outstanding() != 0) begin
-      env.fail($sformatf("%0d packets or error responses outstanding at the end",
-                         env.outstanding()));
+      env.fail($sformatf("%0d packets or error responses outstanding at the end", env.outstanding()
+               ));
       env.report_outstanding();
     end
     $display("%0d grant checks, %0d link flits, %0d cycles", u_monitor.checked_hops,

@@ -61,8 +61,16 @@ package tb_noc_pkg;
   endfunction
 
   function automatic string head_string(head_t head);
-    return $sformatf("dst (%0d,%0d) src (%0d,%0d) cls %0d len %0d rsvd 0x%02h", head.dst.x,
-                     head.dst.y, head.src.x, head.src.y, head.cls, head.len, head.reserved);
+    return $sformatf(
+        "dst (%0d,%0d) src (%0d,%0d) cls %0d len %0d rsvd 0x%02h",
+        head.dst.x,
+        head.dst.y,
+        head.src.x,
+        head.src.y,
+        head.cls,
+        head.len,
+        head.reserved
+    );
   endfunction
 
   function automatic string code_name(logic [2:0] code);
@@ -77,43 +85,43 @@ package tb_noc_pkg;
   endfunction
 
   class tb_env;
-    int unsigned cols;
-    int unsigned rows;
-    int unsigned tiles;
-    int unsigned flit_w;
+    int unsigned     cols;
+    int unsigned     rows;
+    int unsigned     tiles;
+    int unsigned     flit_w;
 
     longint unsigned cycle;
-    int unsigned errors;
-    int unsigned next_id;
+    int unsigned     errors;
+    int unsigned     next_id;
 
     // Hold stimulus and knobs per tile
-    tb_packet_t  source_queue[MAX_TILES][$];
-    int unsigned gap_pct[MAX_TILES];
-    int unsigned gap_max[MAX_TILES];
-    int unsigned inner_gap_pct[MAX_TILES];
-    int unsigned ej_ready_pct[MAX_TILES];
-    int unsigned err_ready_pct[MAX_TILES];
-    bit          tile_disabled[MAX_TILES];
-    bit          route_around;
-    bit          check_grants;
-    bit          check_err_stall;
+    tb_packet_t      source_queue            [MAX_TILES] [$];
+    int unsigned     gap_pct                 [MAX_TILES];
+    int unsigned     gap_max                 [MAX_TILES];
+    int unsigned     inner_gap_pct           [MAX_TILES];
+    int unsigned     ej_ready_pct            [MAX_TILES];
+    int unsigned     err_ready_pct           [MAX_TILES];
+    bit              tile_disabled           [MAX_TILES];
+    bit              route_around;
+    bit              check_grants;
+    bit              check_err_stall;
 
     // Hold the scoreboard
     tb_expect_t      expected[int unsigned];
     bit              delivered[int unsigned];
-    err_resp_t       expected_err[MAX_TILES][$];
-    tb_eject_state_t eject_state[MAX_TILES];
+    err_resp_t       expected_err            [MAX_TILES] [$];
+    tb_eject_state_t eject_state             [MAX_TILES];
     int unsigned     accepted_count;
     int unsigned     delivered_count;
     int unsigned     refused_count;
     int unsigned     err_count;
 
     function new(int unsigned mesh_cols, int unsigned mesh_rows, int unsigned width);
-      cols = mesh_cols;
-      rows = mesh_rows;
-      tiles = mesh_cols * mesh_rows;
-      flit_w = width;
-      next_id = 1;
+      cols         = mesh_cols;
+      rows         = mesh_rows;
+      tiles        = mesh_cols * mesh_rows;
+      flit_w       = width;
+      next_id      = 1;
       check_grants = 1;
       for (int unsigned tile = 0; tile < MAX_TILES; tile++) begin
         ej_ready_pct[tile]  = 100;
@@ -139,8 +147,7 @@ package tb_noc_pkg;
 
     // Build a packet and queue it at a tile
     function int unsigned send(int unsigned src_tile, int unsigned dst_x, int unsigned dst_y,
-                               int unsigned len, int unsigned beats = 0,
-                               bit inner_gaps = 0);
+                               int unsigned len, int unsigned beats = 0, bit inner_gaps = 0);
       tb_packet_t packet;
       packet.id            = next_id++;
       packet.head.dst.x    = COORD_W'(dst_x);
@@ -166,9 +173,9 @@ package tb_noc_pkg;
 
     // Keep disabled tiles out of a pair's bounding box, unless the mesh routes around them
     function bit pair_usable(int unsigned src, int unsigned dst);
-      int unsigned low_x  = (src % cols < dst % cols) ? src % cols : dst % cols;
+      int unsigned low_x = (src % cols < dst % cols) ? src % cols : dst % cols;
       int unsigned high_x = (src % cols < dst % cols) ? dst % cols : src % cols;
-      int unsigned low_y  = (src / cols < dst / cols) ? src / cols : dst / cols;
+      int unsigned low_y = (src / cols < dst / cols) ? src / cols : dst / cols;
       int unsigned high_y = (src / cols < dst / cols) ? dst / cols : src / cols;
       if (route_around) return !tile_disabled[src] && !tile_disabled[dst];
       for (int unsigned tile = 0; tile < tiles; tile++) begin
@@ -203,11 +210,12 @@ package tb_noc_pkg;
       if (kind == 1 && rows == MAX_ROWS) kind = 3;
       case (kind)
         0: void'(send(src, $urandom_range(15, cols), $urandom_range(15, 0), len));
-        1: void'(send(src, $urandom_range(cols - 1, 0), $urandom_range(15, rows), len,
-                      $urandom_range(4, 1)));
+        1:
+        void'(send(
+            src, $urandom_range(cols - 1, 0), $urandom_range(15, rows), len, $urandom_range(4, 1)
+        ));
         2: void'(send(src, dst % cols, dst / cols, 0, $urandom_range(3, 1)));
-        3: void'(send(src, dst % cols, dst / cols, $urandom_range(31, 17),
-                      $urandom_range(20, 1)));
+        3: void'(send(src, dst % cols, dst / cols, $urandom_range(31, 17), $urandom_range(20, 1)));
         4: void'(send(src, dst % cols, dst / cols, len, $urandom_range(len - 1, 1)));
         default: begin
           len = $urandom_range(PACKET_MAX_LEN, 1);
@@ -222,8 +230,7 @@ package tb_noc_pkg;
         if (chance(bad_pct)) begin
           send_bad(src);
         end else begin
-          void'(send_to(src, pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1),
-                        inner_gaps));
+          void'(send_to(src, pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1), inner_gaps));
         end
       end
     endfunction
@@ -304,9 +311,8 @@ package tb_noc_pkg;
         accepted_count++;
         expect_rec.src_tile = tile;
         expect_rec.dst_tile = tile_of(packet.head.dst);
-        expect_rec.flits    = (packet.beats < packet.head.len) ? packet.beats :
-                                                                   int'(packet.head.len);
-        expect_rec.head     = packet.head;
+        expect_rec.flits = (packet.beats < packet.head.len) ? packet.beats : int'(packet.head.len);
+        expect_rec.head = packet.head;
         expect_rec.head.src = coord_of(tile);
         expected[packet.id] = expect_rec;
         if (packet.beats != int'(packet.head.len)) response.code = ERR_LEN_MISMATCH;
@@ -323,24 +329,35 @@ package tb_noc_pkg;
       state = eject_state[tile];
 
       if (!state.open) begin
-        head        = data[31:0];
-        state       = '{open: 1, known: 0, id: data[63:32], beat: 0, flits: 0};
+        head  = data[31:0];
+        state = '{open: 1, known: 0, id: data[63:32], beat: 0, flits: 0};
         if (delivered.exists(state.id)) begin
           fail($sformatf("tile %0d: packet %0d delivered twice", tile, state.id));
         end else if (!expected.exists(state.id)) begin
-          fail($sformatf("tile %0d: unknown packet %0d ejected, header %s", tile, state.id,
-                         head_string(head)));
+          fail($sformatf(
+               "tile %0d: unknown packet %0d ejected, header %s", tile, state.id, head_string(head)
+               ));
         end else begin
           expect_rec  = expected[state.id];
           state.known = 1;
           state.flits = expect_rec.flits;
           if (expect_rec.dst_tile != tile) begin
-            fail($sformatf("packet %0d for tile %0d ejected at tile %0d", state.id,
-                           expect_rec.dst_tile, tile));
+            fail($sformatf(
+                 "packet %0d for tile %0d ejected at tile %0d", state.id, expect_rec.dst_tile, tile
+                 ));
           end
           if (head !== expect_rec.head) begin
-            fail($sformatf("tile %0d: packet %0d header %s, expected %s", tile, state.id,
-                           head_string(head), head_string(expect_rec.head)));
+            fail($sformatf(
+                 "tile %0d: packet %0d header %s, expected %s",
+                 tile,
+                 state.id,
+                 head_string(
+                     head
+                 ),
+                 head_string(
+                     expect_rec.head
+                 )
+                 ));
           end
         end
       end
@@ -348,15 +365,29 @@ package tb_noc_pkg;
       if (state.known) begin
         for (int unsigned word = (state.beat == 0) ? 2 : 0; word < flit_w / WORD_W; word++) begin
           if (data[word*WORD_W+:WORD_W] !== pattern_word(state.id, state.beat, word)) begin
-            fail($sformatf("tile %0d: packet %0d beat %0d word %0d is 0x%08h, expected 0x%08h",
-                           tile, state.id, state.beat, word, data[word*WORD_W+:WORD_W],
-                           pattern_word(state.id, state.beat, word)));
+            fail($sformatf(
+                 "tile %0d: packet %0d beat %0d word %0d is 0x%08h, expected 0x%08h",
+                 tile,
+                 state.id,
+                 state.beat,
+                 word,
+                 data[word*WORD_W+:WORD_W],
+                 pattern_word(
+                     state.id, state.beat, word
+                 )
+                 ));
             break;
           end
         end
         if (last != (state.beat + 1 == state.flits)) begin
-          fail($sformatf("tile %0d: packet %0d tlast %0b on beat %0d of %0d", tile, state.id,
-                         last, state.beat + 1, state.flits));
+          fail($sformatf(
+               "tile %0d: packet %0d tlast %0b on beat %0d of %0d",
+               tile,
+               state.id,
+               last,
+               state.beat + 1,
+               state.flits
+               ));
         end
       end
 
@@ -377,15 +408,36 @@ package tb_noc_pkg;
       err_resp_t due;
       err_count++;
       if (expected_err[tile].size() == 0) begin
-        fail($sformatf("tile %0d: unexpected error response %s, header %s", tile,
-                       code_name(response.code), head_string(response.head)));
+        fail($sformatf(
+             "tile %0d: unexpected error response %s, header %s",
+             tile,
+             code_name(
+                 response.code
+             ),
+             head_string(
+                 response.head
+             )
+             ));
         return;
       end
       due = expected_err[tile].pop_front();
       if (response !== due) begin
-        fail($sformatf("tile %0d: error response %s header %s, expected %s header %s", tile,
-                       code_name(response.code), head_string(response.head),
-                       code_name(due.code), head_string(due.head)));
+        fail($sformatf(
+             "tile %0d: error response %s header %s, expected %s header %s",
+             tile,
+             code_name(
+                 response.code
+             ),
+             head_string(
+                 response.head
+             ),
+             code_name(
+                 due.code
+             ),
+             head_string(
+                 due.head
+             )
+             ));
       end
     endfunction
 
@@ -410,9 +462,8 @@ package tb_noc_pkg;
       for (int unsigned tile = 0; tile < tiles; tile++) begin
         for (int index = 0; index < expected_err[tile].size(); index++) begin
           if (shown++ < 20) begin
-            $display("  outstanding error response at tile %0d: %s header %s", tile,
-                     code_name(expected_err[tile][index].code),
-                     head_string(expected_err[tile][index].head));
+            $display("  outstanding error response at tile %0d: %s header %s", tile, code_name(
+                     expected_err[tile][index].code), head_string(expected_err[tile][index].head));
           end
         end
         if (source_queue[tile].size() != 0) begin

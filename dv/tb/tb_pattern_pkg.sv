@@ -28,9 +28,9 @@ package tb_pattern_pkg;
     real         channel_load;
   } fault_pattern_t;
 
-  logic [31:0]             summary_mem[4];
+  logic [31:0] summary_mem[4];
   logic [8*NAME_CHARS-1:0] name_mem[MAX_PATTERNS];
-  logic [STATUS_W-1:0]     status_mem[MAX_PATTERNS*MAX_TILES];
+  logic [STATUS_W-1:0] status_mem[MAX_PATTERNS*MAX_TILES];
 
   function automatic string name_of(logic [8*NAME_CHARS-1:0] word);
     string text;
@@ -48,20 +48,26 @@ package tb_pattern_pkg;
     int          found;
     int          file;
     int unsigned tiles;
-    tiles = cols * rows;
-    pattern.name = name;
-    pattern.cols = cols;
-    pattern.rows = rows;
+    tiles                 = cols * rows;
+    pattern.name          = name;
+    pattern.cols          = cols;
+    pattern.rows          = rows;
     pattern.enabled_count = 0;
-    pattern.bisection = -1.0;
-    pattern.channel_load = -1.0;
+    pattern.bisection     = -1.0;
+    pattern.channel_load  = -1.0;
 
     // Check the summary
     foreach (summary_mem[index]) summary_mem[index] = '1;
     $readmemh({folder, "/summary.hex"}, summary_mem);
     if (summary_mem[1] != cols || summary_mem[2] != rows) begin
-      return $sformatf("region tables in %s are for %0dx%0d, the mesh is %0dx%0d", folder,
-                       summary_mem[1], summary_mem[2], cols, rows);
+      return $sformatf(
+          "region tables in %s are for %0dx%0d, the mesh is %0dx%0d",
+          folder,
+          summary_mem[1],
+          summary_mem[2],
+          cols,
+          rows
+      );
     end
     count = summary_mem[0];
     if (count == 0 || count > MAX_PATTERNS) begin
@@ -98,14 +104,17 @@ package tb_pattern_pkg;
       int unsigned enabled;
       real         bisection;
       real         channel_load;
-      while ($fscanf(file, "%s %d %f %f", line_name, enabled, bisection, channel_load) == 4) begin
+      while ($fscanf(
+          file, "%s %d %f %f", line_name, enabled, bisection, channel_load
+      ) == 4) begin
         if (line_name == name) begin
           if (enabled != pattern.enabled_count) begin
             $fclose(file);
-            return $sformatf("bounds.txt gives %0d enabled tiles, status.hex %0d", enabled,
-                             pattern.enabled_count);
+            return $sformatf(
+                "bounds.txt gives %0d enabled tiles, status.hex %0d", enabled, pattern.enabled_count
+            );
           end
-          pattern.bisection = bisection;
+          pattern.bisection    = bisection;
           pattern.channel_load = channel_load;
         end
       end

@@ -7,33 +7,33 @@ module tb_tile
   parameter int unsigned TILE   = 0,
   parameter int unsigned FLIT_W = 64
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  output logic              inj_tvalid_o,
-  input  logic              inj_tready_i,
-  output logic [FLIT_W-1:0] inj_tdata_o,
-  output logic              inj_tlast_o,
-  input  logic              ej_tvalid_i,
-  output logic              ej_tready_o,
-  input  logic [FLIT_W-1:0] ej_tdata_i,
-  input  logic              ej_tlast_i,
-  input  logic              err_valid_i,
-  output logic              err_ready_o,
-  input  err_resp_t         err_data_i,
-  output logic              busy_o
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  output logic                   inj_tvalid_o,
+  input  logic                   inj_tready_i,
+  output logic      [FLIT_W-1:0] inj_tdata_o,
+  output logic                   inj_tlast_o,
+  input  logic                   ej_tvalid_i,
+  output logic                   ej_tready_o,
+  input  logic      [FLIT_W-1:0] ej_tdata_i,
+  input  logic                   ej_tlast_i,
+  input  logic                   err_valid_i,
+  output logic                   err_ready_o,
+  input  err_resp_t              err_data_i,
+  output logic                   busy_o
 );
 
-  tb_packet_t  packet_q;
-  logic        sending_q;
-  int unsigned beat_q;
-  int unsigned stall_beats;
-  int unsigned gap_q;
+  tb_packet_t               packet_q;
+  logic                     sending_q;
+  int unsigned              beat_q;
+  int unsigned              stall_beats;
+  int unsigned              gap_q;
 
-  logic              ej_stall_q;
-  logic [FLIT_W-1:0] ej_data_q;
-  logic              ej_last_q;
-  logic              err_stall_q;
-  err_resp_t         err_data_q;
+  logic                     ej_stall_q;
+  logic        [FLIT_W-1:0] ej_data_q;
+  logic                     ej_last_q;
+  logic                     err_stall_q;
+  err_resp_t                err_data_q;
 
   assign busy_o = sending_q || inj_tvalid_o;
 
@@ -91,8 +91,12 @@ module tb_tile
             env.expected_err[TILE].size() >= 2) begin
           stall_beats++;
           if (stall_beats > 1) begin
-            env.fail($sformatf("tile %0d: %0d beats taken while the error channel is full and %s",
-                               TILE, stall_beats, "another response is due"));
+            env.fail($sformatf(
+                     "tile %0d: %0d beats taken while the error channel is full and %s",
+                     TILE,
+                     stall_beats,
+                     "another response is due"
+                     ));
           end
         end
         if (beat == 0) env.packet_started(TILE, packet);
@@ -100,7 +104,7 @@ module tb_tile
         offer = 1'b0;
         if (inj_tlast_o) begin
           sending = 1'b0;
-          gap = chance(env.gap_pct[TILE]) ? $urandom_range(env.gap_max[TILE], 1) : 0;
+          gap     = chance(env.gap_pct[TILE]) ? $urandom_range(env.gap_max[TILE], 1) : 0;
         end
       end
 

@@ -56,44 +56,44 @@ module tb_region;
   localparam tree_stage_t STAGE_IDLE = '{valid: 1'b0, poll: 1'b0, phase: PHASE_BOOT};
 
   // Model tables
-  logic           [31:0]             summary_mem [4];
-  logic           [8*NAME_CHARS-1:0] name_mem    [MAX_PATTERNS];
-  expect_node_t                      node_mem    [MAX_PATTERNS*TILES];
-  expect_record_t                    record_mem  [MAX_PATTERNS*TILES*REGION_RECORDS];
-  int unsigned                       pattern_count;
+  logic           [              31:0] summary_mem   [                                4];
+  logic           [  8*NAME_CHARS-1:0] name_mem      [                     MAX_PATTERNS];
+  expect_node_t                        node_mem      [               MAX_PATTERNS*TILES];
+  expect_record_t                      record_mem    [MAX_PATTERNS*TILES*REGION_RECORDS];
+  int unsigned                         pattern_count;
 
   // Mesh of region units
-  logic                                   clk;
-  logic                                   rst_n;
-  logic        [TILES-1:0]                harvest;
-  logic        [TILES-1:0]                retire_req;
-  logic        [NUM_DIRS-1:0]             nbr_alive  [TILES];
-  region_side_t [NUM_DIRS-1:0]            rside_in   [TILES];
-  region_side_t [NUM_DIRS-1:0]            rside_out  [TILES];
-  epoch_phase_e                           phase      [TILES];
-  logic        [TILES-1:0]                poll;
-  logic        [TILES-1:0]                quiet;
-  logic        [TILES-1:0]                alive;
-  node_status_t                           status     [TILES];
-  logic        [NUM_DIRS-1:0]             conn       [TILES];
-  region_rec_t [REGION_RECORDS-1:0]       records    [TILES];
-  logic        [TILES-1:0]                bead_init;
-  bead_pos_e                              cw_init    [TILES];
-  bead_pos_e                              ccw_init   [TILES];
-  logic        [TILES-1:0]                ready;
+  logic                                clk;
+  logic                                rst_n;
+  logic           [         TILES-1:0] harvest;
+  logic           [         TILES-1:0] retire_req;
+  logic           [      NUM_DIRS-1:0] nbr_alive     [                            TILES];
+  region_side_t   [      NUM_DIRS-1:0] rside_in      [                            TILES];
+  region_side_t   [      NUM_DIRS-1:0] rside_out     [                            TILES];
+  epoch_phase_e                        phase         [                            TILES];
+  logic           [         TILES-1:0] poll;
+  logic           [         TILES-1:0] quiet;
+  logic           [         TILES-1:0] alive;
+  node_status_t                        status        [                            TILES];
+  logic           [      NUM_DIRS-1:0] conn          [                            TILES];
+  region_rec_t    [REGION_RECORDS-1:0] records       [                            TILES];
+  logic           [         TILES-1:0] bead_init;
+  bead_pos_e                           cw_init       [                            TILES];
+  bead_pos_e                           ccw_init      [                            TILES];
+  logic           [         TILES-1:0] ready;
 
   // Control tree model
-  tree_stage_t                            root_cmd;
-  tree_stage_t                            stage      [DEPTH+1];
-  logic        [TILES-1:0]                stable;
+  tree_stage_t                         root_cmd;
+  tree_stage_t                         stage         [                          DEPTH+1];
+  logic           [         TILES-1:0] stable;
 
   // Observed bead loads
-  int unsigned                            early_inits [TILES];
-  int unsigned                            map_inits   [TILES];
-  bead_pos_e                              cw_loaded   [TILES];
-  bead_pos_e                              ccw_loaded  [TILES];
-  logic        [TILES-1:0]                enabled_seen;
-  int unsigned                            rises       [TILES];
+  int unsigned                         early_inits   [                            TILES];
+  int unsigned                         map_inits     [                            TILES];
+  bead_pos_e                           cw_loaded     [                            TILES];
+  bead_pos_e                           ccw_loaded    [                            TILES];
+  logic           [         TILES-1:0] enabled_seen;
+  int unsigned                         rises         [                            TILES];
 
   for (genvar y = 0; y < ROWS; y++) begin : g_row
     for (genvar x = 0; x < COLS; x++) begin : g_col
@@ -152,25 +152,25 @@ module tb_region;
         .COLS(COLS),
         .ROWS(ROWS)
       ) u_region (
-        .clk_i        (clk),
-        .rst_ni       (rst_n),
-        .coord_i      ('{y: COORD_W'(y), x: COORD_W'(x)}),
-        .harvest_i    (harvest[T]),
-        .retire_req_i (retire_req[T]),
-        .nbr_alive_i  (nbr_alive[T]),
-        .rside_i      (rside_in[T]),
-        .rside_o      (rside_out[T]),
-        .phase_i      (phase[T]),
-        .poll_i       (poll[T]),
-        .quiet_o      (quiet[T]),
-        .alive_o      (alive[T]),
-        .status_o     (status[T]),
-        .conn_o       (conn[T]),
-        .rec_o        (records[T]),
-        .bead_init_o  (bead_init[T]),
-        .cw_init_o    (cw_init[T]),
-        .ccw_init_o   (ccw_init[T]),
-        .ready_o      (ready[T])
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .coord_i     ('{y: COORD_W'(y), x: COORD_W'(x)}),
+        .harvest_i   (harvest[T]),
+        .retire_req_i(retire_req[T]),
+        .nbr_alive_i (nbr_alive[T]),
+        .rside_i     (rside_in[T]),
+        .rside_o     (rside_out[T]),
+        .phase_i     (phase[T]),
+        .poll_i      (poll[T]),
+        .quiet_o     (quiet[T]),
+        .alive_o     (alive[T]),
+        .status_o    (status[T]),
+        .conn_o      (conn[T]),
+        .rec_o       (records[T]),
+        .bead_init_o (bead_init[T]),
+        .cw_init_o   (cw_init[T]),
+        .ccw_init_o  (ccw_init[T]),
+        .ready_o     (ready[T])
       );
 
       // Record every bead load, and any node that comes back after formation started
@@ -244,23 +244,54 @@ module tb_region;
     string     text;
     ring_pos_e position;
     position = ring_pos_e'(pos);
-    text = $sformatf("FB-%0d (%0d,%0d)..(%0d,%0d) pos %s", rtype, x_lo, y_lo, x_hi, y_hi,
-                     position.name() == "" ? $sformatf("%0d", pos) : position.name());
+    text = $sformatf(
+        "FB-%0d (%0d,%0d)..(%0d,%0d) pos %s",
+        rtype,
+        x_lo,
+        y_lo,
+        x_hi,
+        y_hi,
+        position.name() == "" ? $sformatf(
+            "%0d", pos
+        ) : position.name()
+    );
     if (ext_south || ext_north) begin
-      text = {text, $sformatf(" ext %s%s ref row %0d", ext_south ? "south" : "",
-                              ext_north ? "north" : "", ref_row)};
+      text = {
+        text,
+        $sformatf(
+            " ext %s%s ref row %0d", ext_south ? "south" : "", ext_north ? "north" : "", ref_row
+        )
+      };
     end
     return text;
   endfunction
 
   function automatic string expected_text(expect_record_t item);
-    return record_text(item.rtype, item.x_lo, item.y_lo, item.x_hi, item.y_hi, item.pos,
-                       item.ext_south, item.ext_north, item.ref_row);
+    return record_text(
+        item.rtype,
+        item.x_lo,
+        item.y_lo,
+        item.x_hi,
+        item.y_hi,
+        item.pos,
+        item.ext_south,
+        item.ext_north,
+        item.ref_row
+    );
   endfunction
 
   function automatic string observed_text(region_rec_t item);
-    return record_text(item.rtype, item.low.x, item.low.y, item.high.x, item.high.y, item.pos,
-                       item.ext_south, item.ext_north, item.ref_row);
+    return record_text(
+        item.rtype,
+        item.low.x,
+        item.low.y,
+        item.high.x,
+        item.high.y,
+        item.pos,
+        item.ext_south,
+        item.ext_north,
+        item.ref_row
+    );
   endfunction
 
   // The reference row means something only on an extension
@@ -290,15 +321,16 @@ module tb_region;
     foreach (record_mem[index]) record_mem[index] = '1;
     $readmemh({folder, "/summary.hex"}, summary_mem);
     if (summary_mem[1] != COLS || summary_mem[2] != ROWS) begin
-      $fatal(1, "tb_region: tables are for %0dx%0d, the mesh is %0dx%0d", summary_mem[1], summary_mem[2],
-             COLS, ROWS);
+      $fatal(1, "tb_region: tables are for %0dx%0d, the mesh is %0dx%0d", summary_mem[1],
+             summary_mem[2], COLS, ROWS);
     end
     if (summary_mem[3] != REGION_RECORDS) begin
       $fatal(1, "tb_region: tables hold %0d records per node, the package %0d", summary_mem[3],
              REGION_RECORDS);
     end
     if (summary_mem[0] == 0 || summary_mem[0] > MAX_PATTERNS) begin
-      $fatal(1, "tb_region: %0d patterns in the tables, at most %0d fit", summary_mem[0], MAX_PATTERNS);
+      $fatal(1, "tb_region: %0d patterns in the tables, at most %0d fit", summary_mem[0],
+             MAX_PATTERNS);
     end
     pattern_count = summary_mem[0];
     $readmemh({folder, "/names.hex"}, name_mem, 0, pattern_count - 1);
@@ -328,14 +360,22 @@ module tb_region;
     int unsigned quiet_polls;
     int unsigned started;
     started = cycle;
-    done = 1'b0;
+    done    = 1'b0;
     send(1'b0, value);
-    polls = 0;
+    polls       = 0;
     quiet_polls = 0;
     while (quiet_polls < 2) begin
       if (polls == max_polls) begin
-        fail($sformatf("%s did not settle within %0d polls (%0d cycles), last poll %0d of %0d nodes quiet",
-                       value.name(), max_polls, cycle - started, $countones(stable), TILES));
+        fail($sformatf(
+             "%s did not settle within %0d polls (%0d cycles), last poll %0d of %0d nodes quiet",
+             value.name(),
+             max_polls,
+             cycle - started,
+             $countones(
+                 stable
+             ),
+             TILES
+             ));
         return;
       end
       send(1'b1, value);
@@ -347,7 +387,8 @@ module tb_region;
       end
       quiet_polls = &stable ? quiet_polls + 1 : 0;
     end
-    $display("tb_region:   %s settled after %0d polls, %0d cycles", value.name(), polls, cycle - started);
+    $display("tb_region:   %s settled after %0d polls, %0d cycles", value.name(), polls,
+             cycle - started);
     done = 1'b1;
   endtask
 
@@ -357,24 +398,50 @@ module tb_region;
       expect_node_t want;
       want = node_mem[pattern*TILES+node];
       if ($isunknown(status[node]) || $isunknown(alive[node])) begin
-        fail($sformatf("%s: node %s status %b alive %b unknown", when, node_name(node), status[node],
-                       alive[node]));
+        fail($sformatf(
+             "%s: node %s status %b alive %b unknown",
+             when,
+             node_name(
+                 node
+             ),
+             status[node],
+             alive[node]
+             ));
         continue;
       end
       if (status[node].enabled != want.enabled || status[node].harvested != want.harvested ||
           status[node].retired != want.retired || status[node].sacrificed != want.sacrificed) begin
-        fail($sformatf("%s: node %s status expected enabled %b harvested %b retired %b sacrificed %b, observed %b %b %b %b",
-                       when, node_name(node), want.enabled, want.harvested, want.retired, want.sacrificed,
-                       status[node].enabled, status[node].harvested, status[node].retired,
-                       status[node].sacrificed));
+        fail($sformatf(
+             "%s: node %s status expected enabled %b harvested %b retired %b sacrificed %b, observed %b %b %b %b",
+             when,
+             node_name(
+                 node
+             ),
+             want.enabled,
+             want.harvested,
+             want.retired,
+             want.sacrificed,
+             status[node].enabled,
+             status[node].harvested,
+             status[node].retired,
+             status[node].sacrificed
+             ));
       end
       if (alive[node] != want.enabled) begin
-        fail($sformatf("%s: node %s alive_o %b, expected %b", when, node_name(node), alive[node],
-                       want.enabled));
+        fail($sformatf(
+             "%s: node %s alive_o %b, expected %b", when, node_name(node), alive[node], want.enabled
+             ));
       end
       if (want.enabled && conn[node] !== want.conn) begin
-        fail($sformatf("%s: node %s conn_o %b, expected %b (bits W S E N)", when, node_name(node),
-                       conn[node], want.conn));
+        fail($sformatf(
+             "%s: node %s conn_o %b, expected %b (bits W S E N)",
+             when,
+             node_name(
+                 node
+             ),
+             conn[node],
+             want.conn
+             ));
       end
     end
   endtask
@@ -382,8 +449,8 @@ module tb_region;
   // Records of every enabled node, in any slot order
   task automatic check_records(int unsigned pattern, string when);
     for (int unsigned node = 0; node < TILES; node++) begin
-      expect_node_t                want;
-      logic [REGION_RECORDS-1:0]   used;
+      expect_node_t                      want;
+      logic         [REGION_RECORDS-1:0] used;
       want = node_mem[pattern*TILES+node];
       if (!want.enabled) continue;
       if ($isunknown(records[node])) begin
@@ -394,22 +461,32 @@ module tb_region;
       for (int unsigned slot = 0; slot < want.records; slot++) begin
         expect_record_t item;
         logic           found;
-        item = record_mem[(pattern*TILES+node)*REGION_RECORDS+slot];
+        item  = record_mem[(pattern*TILES+node)*REGION_RECORDS+slot];
         found = 1'b0;
         for (int unsigned other = 0; other < REGION_RECORDS; other++) begin
           if (!found && !used[other] && record_matches(item, records[node][other])) begin
             used[other] = 1'b1;
-            found = 1'b1;
+            found       = 1'b1;
           end
         end
         if (!found) begin
-          fail($sformatf("%s: node %s record missing: %s", when, node_name(node), expected_text(item)));
+          fail($sformatf(
+               "%s: node %s record missing: %s", when, node_name(node), expected_text(item)));
         end
       end
       for (int unsigned other = 0; other < REGION_RECORDS; other++) begin
         if (records[node][other].valid && !used[other]) begin
-          fail($sformatf("%s: node %s record %0d not in the model: %s", when, node_name(node), other,
-                         observed_text(records[node][other])));
+          fail($sformatf(
+               "%s: node %s record %0d not in the model: %s",
+               when,
+               node_name(
+                   node
+               ),
+               other,
+               observed_text(
+                   records[node][other]
+               )
+               ));
         end
       end
     end
@@ -423,17 +500,30 @@ module tb_region;
       expect_node_t want;
       bead_pos_e    cw_want;
       bead_pos_e    ccw_want;
-      want = node_mem[pattern*TILES+node];
-      cw_want = bead_pos_e'(want.cw);
+      want     = node_mem[pattern*TILES+node];
+      cw_want  = bead_pos_e'(want.cw);
       ccw_want = bead_pos_e'(want.ccw);
       early += early_inits[node];
       if (!want.enabled) continue;
       if (map_inits[node] != 1) begin
-        fail($sformatf("node %s: %0d bead loads at or after PHASE_MAP, expected 1", node_name(node),
-                       map_inits[node]));
+        fail($sformatf(
+             "node %s: %0d bead loads at or after PHASE_MAP, expected 1",
+             node_name(
+                 node
+             ),
+             map_inits[node]
+             ));
       end else if (int'(cw_loaded[node]) != int'(want.cw) || int'(ccw_loaded[node]) != int'(want.ccw)) begin
-        fail($sformatf("node %s: beads loaded cw %s ccw %s, expected cw %s ccw %s", node_name(node),
-                       cw_loaded[node].name(), ccw_loaded[node].name(), cw_want.name(), ccw_want.name()));
+        fail($sformatf(
+             "node %s: beads loaded cw %s ccw %s, expected cw %s ccw %s",
+             node_name(
+                 node
+             ),
+             cw_loaded[node].name(),
+             ccw_loaded[node].name(),
+             cw_want.name(),
+             ccw_want.name()
+             ));
       end
     end
     if (early != 0) $display("tb_region:   note: %0d bead loads before PHASE_MAP", early);
@@ -443,8 +533,9 @@ module tb_region;
   task automatic check_frozen();
     for (int unsigned node = 0; node < TILES; node++) begin
       if (rises[node] != 0) begin
-        fail($sformatf("node %s enabled again %0d times after formation started", node_name(node),
-                       rises[node]));
+        fail($sformatf(
+             "node %s enabled again %0d times after formation started", node_name(node), rises[node]
+             ));
       end
     end
   endtask
@@ -453,29 +544,30 @@ module tb_region;
     logic        done;
     int unsigned waited;
     int unsigned enabled_count;
-    pattern_name = name_of(name_mem[pattern]);
+    pattern_name   = name_of(name_mem[pattern]);
     pattern_errors = 0;
-    enabled_count = 0;
-    for (int unsigned node = 0; node < TILES; node++) enabled_count += node_mem[pattern*TILES+node].enabled;
-    $display("tb_region: pattern %0d %s, %0d of %0d tiles enabled in the model", pattern, pattern_name,
-             enabled_count, TILES);
+    enabled_count  = 0;
+    for (int unsigned node = 0; node < TILES; node++)
+      enabled_count += node_mem[pattern*TILES+node].enabled;
+    $display("tb_region: pattern %0d %s, %0d of %0d tiles enabled in the model", pattern,
+             pattern_name, enabled_count, TILES);
 
     // Hold the fault set through reset
-    rst_n = 1'b0;
+    rst_n    = 1'b0;
     root_cmd = STAGE_IDLE;
     for (int unsigned node = 0; node < TILES; node++) begin
-      harvest[node] = node_mem[pattern*TILES+node].harvest;
-      retire_req[node] = node_mem[pattern*TILES+node].retire;
-      early_inits[node] = 0;
-      map_inits[node] = 0;
-      cw_loaded[node] = BEAD_BELOW;
-      ccw_loaded[node] = BEAD_BELOW;
+      harvest[node]      = node_mem[pattern*TILES+node].harvest;
+      retire_req[node]   = node_mem[pattern*TILES+node].retire;
+      early_inits[node]  = 0;
+      map_inits[node]    = 0;
+      cw_loaded[node]    = BEAD_BELOW;
+      ccw_loaded[node]   = BEAD_BELOW;
       enabled_seen[node] = 1'b1;
-      rises[node] = 0;
+      rises[node]        = 0;
     end
     repeat (3) @(posedge clk);
     #1;
-    rst_n = 1'b1;
+    rst_n  = 1'b1;
 
     // Wait for every node to be ready
     waited = 0;
@@ -483,8 +575,13 @@ module tb_region;
       @(posedge clk);
       waited++;
       if (waited == READY_LIMIT) begin
-        fail($sformatf("ready_o of %0d nodes still low %0d cycles after reset", TILES - $countones(ready),
-                       READY_LIMIT));
+        fail($sformatf(
+             "ready_o of %0d nodes still low %0d cycles after reset",
+             TILES - $countones(
+                 ready
+             ),
+             READY_LIMIT
+             ));
         return;
       end
     end
@@ -510,22 +607,24 @@ module tb_region;
     check_records(pattern, "in PHASE_RUN");
     check_beads(pattern);
     check_frozen();
-    $display("tb_region:   %s", pattern_errors == 0 ? "matches the model" : $sformatf("%0d errors", pattern_errors));
+    $display("tb_region:   %s", pattern_errors == 0 ? "matches the model" : $sformatf
+             ("%0d errors", pattern_errors));
   endtask
 
   initial begin
-    string only;
+    string       only;
     int unsigned ran;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "region";
     if (!$value$plusargs("POLLS=%d", max_polls)) max_polls = 64;
     if (!$value$plusargs("PATTERN=%s", only)) only = "";
-    $display("tb_region: test %s, %0dx%0d mesh, tree depth %0d, polls %0d cycles apart, at most %0d per phase",
-             test_name, COLS, ROWS, DEPTH, POLL_GAP, max_polls);
-    cycle = 0;
-    errors = 0;
-    rst_n = 1'b0;
-    root_cmd = STAGE_IDLE;
-    harvest = '0;
+    $display(
+        "tb_region: test %s, %0dx%0d mesh, tree depth %0d, polls %0d cycles apart, at most %0d per phase",
+        test_name, COLS, ROWS, DEPTH, POLL_GAP, max_polls);
+    cycle      = 0;
+    errors     = 0;
+    rst_n      = 1'b0;
+    root_cmd   = STAGE_IDLE;
+    harvest    = '0;
     retire_req = '0;
     read_tables();
 

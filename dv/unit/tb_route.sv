@@ -45,54 +45,54 @@ module tb_route;
   } status_t;
 
   // Model tables
-  logic        [7:0]               legal_mem  [ENTRIES];
-  entry_t                          route_mem  [ENTRIES];
-  node_t                           node_mem   [TILES];
-  region_rec_t                     record_mem [TILES*REGION_RECORDS];
-  status_t                         status_mem [TILES];
-  logic        [REGION_W-1:0]      region_mem [REGION_WORDS];
+  logic        [               7:0]               legal_mem  [             ENTRIES];
+  entry_t                                         route_mem  [             ENTRIES];
+  node_t                                          node_mem   [               TILES];
+  region_rec_t                                    record_mem [TILES*REGION_RECORDS];
+  status_t                                        status_mem [               TILES];
+  logic        [      REGION_W-1:0]               region_mem [        REGION_WORDS];
 
   // Design under test
-  logic                                       clk;
-  logic                                       rst_n;
-  coord_t                                     coord      [NUM_PORTS];
-  logic        [NUM_DIRS-1:0]                 conn       [NUM_PORTS];
-  region_rec_t [REGION_RECORDS-1:0]           records;
-  logic        [NUM_TURNS-1:0]                turn_mask;
-  coord_t                                     wr_dst;
-  route_t                                     wr_route   [NUM_PORTS];
-  logic        [NUM_PORTS-1:0]                ra_valid;
-  route_t                                     ra_route   [NUM_PORTS];
-  logic        [NUM_TURNS-1:0]                perm;
-  logic        [NUM_DIRS-1:0]                 nbr_left;
-  logic        [NUM_DIRS-1:0]                 nbr_right;
-  logic        [NUM_PORTS-1:0][CREDIT_W-1:0]  credit_cnt;
-  logic        [NUM_PORTS-1:0]                tie;
-  logic        [NUM_PORTS-1:0]                grant;
-  mask_t                                      req        [NUM_PORTS];
+  logic                                           clk;
+  logic                                           rst_n;
+  coord_t                                         coord      [           NUM_PORTS];
+  logic        [      NUM_DIRS-1:0]               conn       [           NUM_PORTS];
+  region_rec_t [REGION_RECORDS-1:0]               records;
+  logic        [     NUM_TURNS-1:0]               turn_mask;
+  coord_t                                         wr_dst;
+  route_t                                         wr_route   [           NUM_PORTS];
+  logic        [     NUM_PORTS-1:0]               ra_valid;
+  route_t                                         ra_route   [           NUM_PORTS];
+  logic        [     NUM_TURNS-1:0]               perm;
+  logic        [      NUM_DIRS-1:0]               nbr_left;
+  logic        [      NUM_DIRS-1:0]               nbr_right;
+  logic        [     NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt;
+  logic        [     NUM_PORTS-1:0]               tie;
+  logic        [     NUM_PORTS-1:0]               grant;
+  mask_t                                          req        [           NUM_PORTS];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dut
     bk_route #(
-      .IN_PORT  (port_e'(port)),
-      .CREDIT_W (CREDIT_W)
+      .IN_PORT (port_e'(port)),
+      .CREDIT_W(CREDIT_W)
     ) u_route (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .coord_i      (coord[port]),
-      .conn_i       (conn[port]),
-      .rec_i        (records),
-      .mask_i       (turn_mask),
-      .wr_dst_i     (wr_dst),
-      .wr_route_o   (wr_route[port]),
-      .ra_valid_i   (ra_valid[port]),
-      .ra_route_i   (ra_route[port]),
-      .perm_i       (perm),
-      .nbr_left_i   (nbr_left),
-      .nbr_right_i  (nbr_right),
-      .credit_cnt_i (credit_cnt),
-      .tie_i        (tie[port]),
-      .grant_i      (grant[port]),
-      .req_o        (req[port])
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .coord_i     (coord[port]),
+      .conn_i      (conn[port]),
+      .rec_i       (records),
+      .mask_i      (turn_mask),
+      .wr_dst_i    (wr_dst),
+      .wr_route_o  (wr_route[port]),
+      .ra_valid_i  (ra_valid[port]),
+      .ra_route_i  (ra_route[port]),
+      .perm_i      (perm),
+      .nbr_left_i  (nbr_left),
+      .nbr_right_i (nbr_right),
+      .credit_cnt_i(credit_cnt),
+      .tie_i       (tie[port]),
+      .grant_i     (grant[port]),
+      .req_o       (req[port])
     );
   end
 
@@ -100,15 +100,15 @@ module tb_route;
   always #5 clk = !clk;
 
   // Reference state of each input
-  entry_t      entry         [NUM_PORTS];
-  int unsigned entry_node    [NUM_PORTS];
-  int unsigned entry_dst     [NUM_PORTS];
-  logic        loaded        [NUM_PORTS];
-  logic        held_valid    [NUM_PORTS];
-  int unsigned held_port     [NUM_PORTS];
-  logic        dropped_valid [NUM_PORTS];
-  int unsigned dropped_port  [NUM_PORTS];
-  mask_t       expected      [NUM_PORTS];
+  entry_t      entry                   [NUM_PORTS];
+  int unsigned entry_node              [NUM_PORTS];
+  int unsigned entry_dst               [NUM_PORTS];
+  logic        loaded                  [NUM_PORTS];
+  logic        held_valid              [NUM_PORTS];
+  int unsigned held_port               [NUM_PORTS];
+  logic        dropped_valid           [NUM_PORTS];
+  int unsigned dropped_port            [NUM_PORTS];
+  mask_t       expected                [NUM_PORTS];
 
   int unsigned cycle;
   int unsigned errors;
@@ -132,7 +132,8 @@ module tb_route;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic int unsigned index_of(int unsigned node, int unsigned in_port, int unsigned dst);
+  function automatic int unsigned index_of(int unsigned node, int unsigned in_port,
+                                           int unsigned dst);
     return (node * NUM_PORTS + in_port) * TILES + dst;
   endfunction
 
@@ -153,7 +154,7 @@ module tb_route;
     string letters;
     string text;
     letters = "NESWL";
-    text = "";
+    text    = "";
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (mask[port]) text = {text, string'(letters[port])};
     end
@@ -179,12 +180,12 @@ module tb_route;
   function automatic mask_t pick(mask_t legal, logic tie_bit);
     int best;
     int chosen;
-    best = -1;
+    best   = -1;
     chosen = -1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (legal[port]) begin
         if (int'(credit_cnt[port]) > best || (int'(credit_cnt[port]) == best && !tie_bit)) begin
-          best = int'(credit_cnt[port]);
+          best   = int'(credit_cnt[port]);
           chosen = port;
         end
       end
@@ -205,10 +206,11 @@ module tb_route;
       $display("FAIL cycle %0d input %s node (%0d,%0d) dst (%0d,%0d): %s", cycle, port_name(port),
                entry_node[port] % COLS, entry_node[port] / COLS, entry_dst[port] % COLS,
                entry_dst[port] / COLS, what);
-      $display("     legal %s, credits N%0d E%0d S%0d W%0d L%0d, tie_i %0d, held %s, expected %s, req_o %s",
-               ports_text(legal), credit_cnt[0], credit_cnt[1], credit_cnt[2], credit_cnt[3],
-               credit_cnt[4], tie[port], held_valid[port] ? ports_text(port_bit(port_e'(held_port[port]))) : "-",
-               ports_text(expected[port]), ports_text(req[port]));
+      $display(
+          "     legal %s, credits N%0d E%0d S%0d W%0d L%0d, tie_i %0d, held %s, expected %s, req_o %s",
+          ports_text(legal), credit_cnt[0], credit_cnt[1], credit_cnt[2], credit_cnt[3],
+          credit_cnt[4], tie[port], held_valid[port] ? ports_text(port_bit(port_e'(held_port[port]))
+          ) : "-", ports_text(expected[port]), ports_text(req[port]));
     end
   endfunction
 
@@ -219,7 +221,7 @@ module tb_route;
     logic  holding;
     int    best;
 
-    fresh = pick(legal, tie[port]);
+    fresh   = pick(legal, tie[port]);
     holding = held_valid[port] && legal[held_port[port]];
     if (!ra_valid[port]) expected[port] = '0;
     else if (holding) expected[port] = port_bit(port_e'(held_port[port]));
@@ -228,7 +230,9 @@ module tb_route;
     // Check the request
     if (!ra_valid[port] || legal == '0) begin
       if (req[port] != '0) begin
-        fail(port, ra_valid[port] ? "request with an empty legal set" : "request without ra_valid_i", legal);
+        fail(port,
+             ra_valid[port] ? "request with an empty legal set" : "request without ra_valid_i",
+             legal);
       end
       return;
     end
@@ -255,18 +259,21 @@ module tb_route;
       end
     end
     if (held_valid[port] && !holding) begin
-      if (entry[port].own[held_port[port]] && !perm[entry[port].turn[held_port[port]]]) cov_replace_own++;
+      if (entry[port].own[held_port[port]] && !perm[entry[port].turn[held_port[port]]])
+        cov_replace_own++;
       else cov_replace_neighbor++;
     end
-    if (dropped_valid[port] && legal[dropped_port[port]] &&
-        expected[port] != port_bit(port_e'(dropped_port[port]))) cov_drop++;
+    if (dropped_valid[port] && legal[dropped_port[port]] && expected[port] != port_bit(
+            port_e'(dropped_port[port])
+        ))
+      cov_drop++;
     dropped_valid[port] = 1'b0;
   endfunction
 
   // Follow the held choice into the next cycle
   function automatic void advance(int unsigned port);
     held_valid[port] = ra_valid[port] && !grant[port] && expected[port] != '0;
-    held_port[port] = lowest(expected[port]);
+    held_port[port]  = lowest(expected[port]);
     if (ra_valid[port] && grant[port]) cov_grant++;
   endfunction
 
@@ -285,16 +292,22 @@ module tb_route;
     int unsigned dst;
     do begin
       node = $urandom_range(TILES - 1, 0);
-      dst = $urandom_range(TILES - 1, 0);
-    end while (route_mem[index_of(node, port, dst)].route.cand == '0 || !node_enabled(node) || !node_enabled(dst));
-    entry[port] = route_mem[index_of(node, port, dst)];
-    entry_node[port] = node;
-    entry_dst[port] = dst;
-    loaded[port] = 1'b1;
+      dst  = $urandom_range(TILES - 1, 0);
+    end while (route_mem[index_of(
+        node, port, dst
+    )].route.cand == '0 || !node_enabled(
+        node
+    ) || !node_enabled(
+        dst
+    ));
+    entry[port]         = route_mem[index_of(node, port, dst)];
+    entry_node[port]    = node;
+    entry_dst[port]     = dst;
+    loaded[port]        = 1'b1;
     dropped_valid[port] = 1'b0;
-    coord[port] = coord_of(node);
-    conn[port] = node_mem[node].conn;
-    ra_route[port] = entry[port].route;
+    coord[port]         = coord_of(node);
+    conn[port]          = node_mem[node].conn;
+    ra_route[port]      = entry[port].route;
   endfunction
 
   // Read the tables next to the legal.hex that the runner names
@@ -325,11 +338,13 @@ module tb_route;
     $readmemh({folder, "/node.hex"}, node_mem);
     foreach (legal_mem[index]) begin
       if (legal_mem[index][7:NUM_PORTS] != '0 || route_mem[index].unused != '0) begin
-        $fatal(1, "tb_route: entry %0d missing from the model tables of %0dx%0d", index, COLS, ROWS);
+        $fatal(1, "tb_route: entry %0d missing from the model tables of %0dx%0d", index, COLS,
+               ROWS);
       end
     end
     foreach (node_mem[index]) begin
-      if (node_mem[index].unused != '0) $fatal(1, "tb_route: node %0d missing from node.hex", index);
+      if (node_mem[index].unused != '0)
+        $fatal(1, "tb_route: node %0d missing from node.hex", index);
     end
     if (region_mode) read_region_tables(folder);
   endtask
@@ -345,23 +360,29 @@ module tb_route;
     $readmemh({folder, "/region.hex"}, region_mem);
     if (region_mem[0] != REGION_W'(COLS) || region_mem[1] != REGION_W'(ROWS) ||
         region_mem[2] != REGION_W'(REGION_RECORDS)) begin
-      $fatal(1, "tb_route: %s holds no region tables for %0dx%0d with %0d records, write them with gen_tables.py",
-             folder, COLS, ROWS, REGION_RECORDS);
+      $fatal(
+          1,
+          "tb_route: %s holds no region tables for %0dx%0d with %0d records, write them with gen_tables.py",
+          folder, COLS, ROWS, REGION_RECORDS);
     end
     label = "";
     for (int position = LABEL_CHARS - 1; position >= 0; position--) begin
       character = region_mem[3][8*position+:8];
       if (character != 0) label = {label, string'(character)};
     end
-    wanted = pattern_label.len() > LABEL_CHARS ? pattern_label.substr(0, LABEL_CHARS - 1) : pattern_label;
-    if (label != wanted) $fatal(1, "tb_route: %s holds the tables of pattern %s, not %s", folder, label, wanted);
+    wanted = pattern_label.len() > LABEL_CHARS ? pattern_label.substr(0, LABEL_CHARS - 1) :
+        pattern_label;
+    if (label != wanted)
+      $fatal(1, "tb_route: %s holds the tables of pattern %s, not %s", folder, label, wanted);
     $readmemh({folder, "/records.hex"}, record_mem);
     $readmemh({folder, "/masks.hex"}, status_mem);
     foreach (record_mem[index]) begin
-      if (record_mem[index].rtype > FB_9) $fatal(1, "tb_route: record %0d missing from records.hex", index);
+      if (record_mem[index].rtype > FB_9)
+        $fatal(1, "tb_route: record %0d missing from records.hex", index);
     end
     foreach (status_mem[index]) begin
-      if (status_mem[index].unused != '0) $fatal(1, "tb_route: node %0d missing from masks.hex", index);
+      if (status_mem[index].unused != '0)
+        $fatal(1, "tb_route: node %0d missing from masks.hex", index);
     end
     $display("tb_route: region tables of pattern %s", label);
   endtask
@@ -389,8 +410,8 @@ module tb_route;
     mask_t       legal;
     int unsigned checked;
     checked = 0;
-    $display("tb_route: static sweep, %0d nodes x %0d inputs x %0d destinations%s", TILES, NUM_PORTS, TILES,
-             region_mode ? {", pattern ", pattern_label} : "");
+    $display("tb_route: static sweep, %0d nodes x %0d inputs x %0d destinations%s", TILES,
+             NUM_PORTS, TILES, region_mode ? {", pattern ", pattern_label} : "");
     for (int unsigned node = 0; node < TILES; node++) begin
       if (!node_enabled(node)) continue;
       bits = node_mem[node];
@@ -399,21 +420,21 @@ module tb_route;
         if (!node_enabled(dst)) continue;
         @(posedge clk);
         #1;
-        wr_dst = coord_of(dst);
-        perm = bits.perm;
-        nbr_left = bits.left;
+        wr_dst    = coord_of(dst);
+        perm      = bits.perm;
+        nbr_left  = bits.left;
         nbr_right = bits.right;
         randomize_credits();
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          entry[port] = route_mem[index_of(node, port, dst)];
+          entry[port]      = route_mem[index_of(node, port, dst)];
           entry_node[port] = node;
-          entry_dst[port] = dst;
-          coord[port] = coord_of(node);
-          conn[port] = bits.conn;
-          ra_route[port] = entry[port].route;
-          ra_valid[port] = input_active(node, port) && legal_mem[index_of(node, port, dst)] != '0;
-          grant[port] = ra_valid[port];
-          tie[port] = 1'($urandom_range(1, 0));
+          entry_dst[port]  = dst;
+          coord[port]      = coord_of(node);
+          conn[port]       = bits.conn;
+          ra_route[port]   = entry[port].route;
+          ra_valid[port]   = input_active(node, port) && legal_mem[index_of(node, port, dst)] != '0;
+          grant[port]      = ra_valid[port];
+          tie[port]        = 1'($urandom_range(1, 0));
         end
 
         @(negedge clk);
@@ -429,7 +450,8 @@ module tb_route;
 
           // Check the candidate data against the model's own legal set
           if (legal_of(entry[port], bits.perm, bits.left, bits.right) != legal) begin
-            $fatal(1, "tb_route: route.hex and legal.hex disagree at entry %0d", index_of(node, port, dst));
+            $fatal(1, "tb_route: route.hex and legal.hex disagree at entry %0d", index_of(
+                   node, port, dst));
           end
           check_request(port, ra_valid[port] ? legal : '0);
           advance(port);
@@ -437,9 +459,11 @@ module tb_route;
         end
       end
     end
-    $display("tb_route: static sweep done, %0d routes, %0d offered at the initial beads, %0d errors", checked,
-             offers, errors);
-    if (region_mode) $display("tb_route: %0d candidates left to neighbor bits that never rise", cov_dead);
+    $display(
+        "tb_route: static sweep done, %0d routes, %0d offered at the initial beads, %0d errors",
+        checked, offers, errors);
+    if (region_mode)
+      $display("tb_route: %0d candidates left to neighbor bits that never rise", cov_dead);
   endtask
 
   // Compare the static route with the region model's entry. A forced port with no turn and no
@@ -452,15 +476,16 @@ module tb_route;
     logic    got_needs;
     logic    dead;
     string   name;
-    want = entry[port].route;
-    got = wr_route[port];
+    want   = entry[port].route;
+    got    = wr_route[port];
     status = status_mem[entry_node[port]];
     for (int out = 0; out < NUM_PORTS; out++) begin
-      name = port_name(out);
+      name      = port_name(out);
       got_needs = out < NUM_DIRS && (got.need_left[out] || got.need_right[out]);
       if (want.cand[out] && want.forced[out]) begin
         if (!got.cand[out]) fail(port, {"cand lacks forced ", name}, '0);
-        else if (!got.forced[out] && (entry[port].own[out] || got_needs)) fail(port, {name, " not forced"}, '0);
+        else if (!got.forced[out] && (entry[port].own[out] || got_needs))
+          fail(port, {name, " not forced"}, '0);
       end else if (want.cand[out]) begin
         if (!got.cand[out]) begin
           fail(port, {"cand lacks ", name}, '0);
@@ -468,14 +493,22 @@ module tb_route;
           fail(port, {name, " forced, the model leaves it to the beads"}, '0);
         end else if (out < NUM_DIRS && (got.need_left[out] != want.need_left[out] ||
                                         got.need_right[out] != want.need_right[out])) begin
-          fail(port, $sformatf("%s needs left %0d right %0d, model %0d %0d", name, got.need_left[out],
-                               got.need_right[out], want.need_left[out], want.need_right[out]), '0);
+          fail(port, $sformatf(
+               "%s needs left %0d right %0d, model %0d %0d",
+               name,
+               got.need_left[out],
+               got.need_right[out],
+               want.need_left[out],
+               want.need_right[out]
+               ), '0);
         end
       end else if (got.cand[out]) begin
         dead = out < NUM_DIRS && !got.forced[out] && ((got.need_left[out] && status.dead_left[out]) ||
                                                       (got.need_right[out] && status.dead_right[out]));
         if (dead) cov_dead++;
-        else fail(port, $sformatf("cand has %s%s, the model drops it", name, got.forced[out] ? " forced" : ""), '0);
+        else
+          fail(port, $sformatf(
+               "cand has %s%s, the model drops it", name, got.forced[out] ? " forced" : ""), '0);
       end
     end
   endfunction
@@ -488,7 +521,7 @@ module tb_route;
     mask_t       legal;
     mask_t       forced;
     earlier_errors = errors;
-    entries = 0;
+    entries        = 0;
     $display("tb_route: forced sweep, permissions and neighbor bits against the forced ports");
     for (int unsigned node = 0; node < TILES; node++) begin
       if (!node_enabled(node)) continue;
@@ -497,7 +530,8 @@ module tb_route;
         if (!node_enabled(dst)) continue;
         any = 1'b0;
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          if (input_active(node, port) && route_mem[index_of(node, port, dst)].route.forced != '0) any = 1'b1;
+          if (input_active(node, port) && route_mem[index_of(node, port, dst)].route.forced != '0)
+            any = 1'b1;
         end
         if (!any) continue;
 
@@ -509,15 +543,15 @@ module tb_route;
         else {perm, nbr_left, nbr_right} = BEAD_BITS'($urandom);
         randomize_credits();
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          entry[port] = route_mem[index_of(node, port, dst)];
+          entry[port]      = route_mem[index_of(node, port, dst)];
           entry_node[port] = node;
-          entry_dst[port] = dst;
-          coord[port] = coord_of(node);
-          conn[port] = node_mem[node].conn;
-          ra_route[port] = entry[port].route;
-          ra_valid[port] = input_active(node, port) && entry[port].route.forced != '0;
-          grant[port] = ra_valid[port];
-          tie[port] = 1'($urandom_range(1, 0));
+          entry_dst[port]  = dst;
+          coord[port]      = coord_of(node);
+          conn[port]       = node_mem[node].conn;
+          ra_route[port]   = entry[port].route;
+          ra_valid[port]   = input_active(node, port) && entry[port].route.forced != '0;
+          grant[port]      = ra_valid[port];
+          tie[port]        = 1'($urandom_range(1, 0));
           for (int out = 0; out < NUM_PORTS; out++) begin
             if (ra_valid[port] && entry[port].route.forced[out] && entry[port].own[out]) begin
               perm[entry[port].turn[out]] = 1'b0;
@@ -527,7 +561,7 @@ module tb_route;
 
         @(negedge clk);
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          legal = ra_valid[port] ? legal_of(entry[port], perm, nbr_left, nbr_right) : '0;
+          legal  = ra_valid[port] ? legal_of(entry[port], perm, nbr_left, nbr_right) : '0;
           forced = entry[port].route.cand & entry[port].route.forced;
           check_request(port, legal);
           if (ra_valid[port] && (req[port] & forced) != '0) begin
@@ -539,8 +573,9 @@ module tb_route;
         end
       end
     end
-    $display("tb_route: forced sweep done, %0d entries, %0d forced ports taken, %0d of them turning, %0d errors",
-             entries, cov_forced, cov_forced_turn, errors - earlier_errors);
+    $display(
+        "tb_route: forced sweep done, %0d entries, %0d forced ports taken, %0d of them turning, %0d errors",
+        entries, cov_forced, cov_forced_turn, errors - earlier_errors);
     if (entries == 0) begin
       errors++;
       $display("FAIL pattern %s has no forced port", pattern_label);
@@ -558,25 +593,32 @@ module tb_route;
     if (got.cand != want.cand) begin
       fail(port, $sformatf("cand %s, model %s", ports_text(got.cand), ports_text(want.cand)), '0);
     end
-    if (got.forced != '0) fail(port, $sformatf("forced %s without fault regions", ports_text(got.forced)), '0);
+    if (got.forced != '0)
+      fail(port, $sformatf("forced %s without fault regions", ports_text(got.forced)), '0);
     if ((got.need_left & want.cand[NUM_DIRS-1:0]) != want.need_left) begin
-      fail(port, $sformatf("need_left %b on candidates, model %b", got.need_left & want.cand[NUM_DIRS-1:0],
-                           want.need_left), '0);
+      fail(port, $sformatf(
+           "need_left %b on candidates, model %b",
+           got.need_left & want.cand[NUM_DIRS-1:0],
+           want.need_left
+           ), '0);
     end
     if ((got.need_right & want.cand[NUM_DIRS-1:0]) != want.need_right) begin
-      fail(port, $sformatf("need_right %b on candidates, model %b", got.need_right & want.cand[NUM_DIRS-1:0],
-                           want.need_right), '0);
+      fail(port, $sformatf(
+           "need_right %b on candidates, model %b",
+           got.need_right & want.cand[NUM_DIRS-1:0],
+           want.need_right
+           ), '0);
     end
   endfunction
 
   // Every node and destination again with random neighbors missing
   task automatic sweep_connectivity();
-    logic [NUM_DIRS-1:0] conn_mask;
-    int unsigned         earlier_errors;
+    logic        [NUM_DIRS-1:0] conn_mask;
+    int unsigned                earlier_errors;
     earlier_errors = errors;
     $display("tb_route: connectivity sweep, random neighbors missing");
     ra_valid = '0;
-    grant = '0;
+    grant    = '0;
     for (int unsigned node = 0; node < TILES; node++) begin
       for (int unsigned dst = 0; dst < TILES; dst++) begin
         @(posedge clk);
@@ -584,11 +626,11 @@ module tb_route;
         wr_dst = coord_of(dst);
         for (int unsigned dir = 0; dir < NUM_DIRS; dir++) conn_mask[dir] = $urandom_range(9, 0) < 7;
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-          entry[port] = route_mem[index_of(node, port, dst)];
+          entry[port]      = route_mem[index_of(node, port, dst)];
           entry_node[port] = node;
-          entry_dst[port] = dst;
-          coord[port] = coord_of(node);
-          conn[port] = node_mem[node].conn & conn_mask;
+          entry_dst[port]  = dst;
+          coord[port]      = coord_of(node);
+          conn[port]       = node_mem[node].conn & conn_mask;
         end
 
         @(negedge clk);
@@ -611,11 +653,13 @@ module tb_route;
         advance(port);
       end
     end
-    check_request(PORT_NORTH, ra_valid[PORT_NORTH] ? legal_of(entry[PORT_NORTH], perm, nbr_left, nbr_right) : '0);
+    check_request(PORT_NORTH, ra_valid[PORT_NORTH] ? legal_of(
+                  entry[PORT_NORTH], perm, nbr_left, nbr_right) : '0);
     if (req[PORT_NORTH] != want || expected[PORT_NORTH] != want) begin
       errors++;
-      $display("FAIL cycle %0d held-choice sequence, %s: expected %s, reference %s, req_o %s", cycle, what,
-               ports_text(want), ports_text(expected[PORT_NORTH]), ports_text(req[PORT_NORTH]));
+      $display("FAIL cycle %0d held-choice sequence, %s: expected %s, reference %s, req_o %s",
+               cycle, what, ports_text(want), ports_text(expected[PORT_NORTH]), ports_text(
+               req[PORT_NORTH]));
     end
     grant[PORT_NORTH] = grant_bit;
     advance(PORT_NORTH);
@@ -630,36 +674,40 @@ module tb_route;
     int unsigned dst;
     int unsigned earlier_errors;
     earlier_errors = errors;
-    node = 1 * COLS + 2;
-    dst = 0;
+    node           = 1 * COLS + 2;
+    dst            = 0;
     $display("tb_route: held-choice sequence at (2,1), north input, destination (0,0)");
     @(posedge clk);
     #1;
-    ra_valid = '0;
-    grant = '0;
-    tie = '0;
-    entry[PORT_NORTH] = route_mem[index_of(node, PORT_NORTH, dst)];
+    ra_valid               = '0;
+    grant                  = '0;
+    tie                    = '0;
+    entry[PORT_NORTH]      = route_mem[index_of(node, PORT_NORTH, dst)];
     entry_node[PORT_NORTH] = node;
-    entry_dst[PORT_NORTH] = dst;
-    ra_route[PORT_NORTH] = entry[PORT_NORTH].route;
-    if (entry[PORT_NORTH].route.cand != (port_bit(PORT_SOUTH) | port_bit(PORT_WEST)) ||
-        !entry[PORT_NORTH].route.need_right[PORT_SOUTH] || !entry[PORT_NORTH].own[PORT_WEST]) begin
+    entry_dst[PORT_NORTH]  = dst;
+    ra_route[PORT_NORTH]   = entry[PORT_NORTH].route;
+    if (entry[PORT_NORTH].route.cand != (port_bit(
+            PORT_SOUTH
+        ) | port_bit(
+            PORT_WEST
+        )) || !entry[PORT_NORTH].route.need_right[PORT_SOUTH] ||
+            !entry[PORT_NORTH].own[PORT_WEST]) begin
       $fatal(1, "tb_route: the model's route at (2,1) is not S needing Rsw and W turning SW");
     end
 
     // Offer with S ahead on credits
-    perm = '1;
-    nbr_left = '1;
-    nbr_right = '1;
-    credit_cnt = '0;
+    perm                   = '1;
+    nbr_left               = '1;
+    nbr_right              = '1;
+    credit_cnt             = '0;
     credit_cnt[PORT_SOUTH] = CREDIT_W'(FIFO_DEPTH);
-    credit_cnt[PORT_WEST] = CREDIT_W'(1);
-    ra_valid[PORT_NORTH] = 1'b1;
+    credit_cnt[PORT_WEST]  = CREDIT_W'(1);
+    ra_valid[PORT_NORTH]   = 1'b1;
     directed_cycle(port_bit(PORT_SOUTH), 1'b0, "first offer");
 
     // Keep S although W now has more credits
     credit_cnt[PORT_SOUTH] = '0;
-    credit_cnt[PORT_WEST] = CREDIT_W'(FIFO_DEPTH);
+    credit_cnt[PORT_WEST]  = CREDIT_W'(FIFO_DEPTH);
     directed_cycle(port_bit(PORT_SOUTH), 1'b0, "credits turn to W");
 
     // Lose the SW bit of (2,0) and switch to W in the same cycle
@@ -667,9 +715,9 @@ module tb_route;
     directed_cycle(port_bit(PORT_WEST), 1'b0, "Rsw falls");
 
     // Keep W when S comes back with more credits, until the grant
-    nbr_right[PORT_SOUTH] = 1'b1;
+    nbr_right[PORT_SOUTH]  = 1'b1;
     credit_cnt[PORT_SOUTH] = CREDIT_W'(FIFO_DEPTH);
-    credit_cnt[PORT_WEST] = '0;
+    credit_cnt[PORT_WEST]  = '0;
     directed_cycle(port_bit(PORT_WEST), 1'b0, "Rsw returns");
     directed_cycle(port_bit(PORT_WEST), 1'b1, "grant");
 
@@ -678,8 +726,8 @@ module tb_route;
 
     // Drop the held S with the offer and choose W afresh on credits
     credit_cnt[PORT_SOUTH] = '0;
-    credit_cnt[PORT_WEST] = CREDIT_W'(FIFO_DEPTH);
-    ra_valid[PORT_NORTH] = 1'b0;
+    credit_cnt[PORT_WEST]  = CREDIT_W'(FIFO_DEPTH);
+    ra_valid[PORT_NORTH]   = 1'b0;
     directed_cycle('0, 1'b0, "offer withdrawn");
     ra_valid[PORT_NORTH] = 1'b1;
     directed_cycle(port_bit(PORT_WEST), 1'b0, "offer again");
@@ -695,10 +743,10 @@ module tb_route;
   // Random routes, permissions, credits, ties and grants
   task automatic random_phase(int unsigned cycles);
     int unsigned bit_index;
-    mask_t       legal [NUM_PORTS];
+    mask_t       legal     [NUM_PORTS];
     $display("tb_route: random phase, %0d cycles", cycles);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      loaded[port] = 1'b0;
+      loaded[port]        = 1'b0;
       dropped_valid[port] = 1'b0;
     end
     repeat (cycles) begin
@@ -712,23 +760,24 @@ module tb_route;
           if (ra_valid[port]) load_entry(port);
         end else if (ra_valid[port]) begin
           if ($urandom_range(99, 0) < 4) begin
-            ra_valid[port] = 1'b0;
+            ra_valid[port]      = 1'b0;
             dropped_valid[port] = held_valid[port];
-            dropped_port[port] = held_port[port];
+            dropped_port[port]  = held_port[port];
           end
         end else if ($urandom_range(9, 0) < 4) begin
           if (!loaded[port] || $urandom_range(1, 0) == 0) load_entry(port);
           ra_valid[port] = 1'b1;
         end
         grant[port] = 1'b0;
-        tie[port] = 1'($urandom_range(1, 0));
+        tie[port]   = 1'($urandom_range(1, 0));
       end
 
       // Flip a permission or neighbor bit now and then
       if ($urandom_range(99, 0) < 35) begin
         bit_index = $urandom_range(BEAD_BITS - 1, 0);
         if (bit_index < NUM_TURNS) perm[bit_index] = !perm[bit_index];
-        else if (bit_index < NUM_TURNS + NUM_DIRS) nbr_left[bit_index-NUM_TURNS] = !nbr_left[bit_index-NUM_TURNS];
+        else if (bit_index < NUM_TURNS + NUM_DIRS)
+          nbr_left[bit_index-NUM_TURNS] = !nbr_left[bit_index-NUM_TURNS];
         else nbr_right[bit_index-NUM_TURNS-NUM_DIRS] = !nbr_right[bit_index-NUM_TURNS-NUM_DIRS];
       end else if ($urandom_range(99, 0) < 5) begin
         {perm, nbr_left, nbr_right} = BEAD_BITS'($urandom);
@@ -773,29 +822,33 @@ module tb_route;
     found = 0;
     @(posedge clk);
     #1;
-    ra_valid = '0;
-    grant = '0;
-    perm = '0;
-    nbr_left = '0;
+    ra_valid  = '0;
+    grant     = '0;
+    perm      = '0;
+    nbr_left  = '0;
     nbr_right = '0;
     for (int unsigned node = 0; node < TILES && found == 0; node++) begin
       for (int unsigned dst = 0; dst < TILES && found == 0; dst++) begin
         for (int unsigned port = 0; port < NUM_PORTS && found == 0; port++) begin
-          if (route_mem[index_of(node, port, dst)].route.cand != '0 &&
-              legal_of(route_mem[index_of(node, port, dst)], '0, '0, '0) == '0) begin
-            entry[port] = route_mem[index_of(node, port, dst)];
+          if (route_mem[index_of(
+                  node, port, dst
+              )].route.cand != '0 && legal_of(
+                  route_mem[index_of(node, port, dst)], '0, '0, '0
+              ) == '0) begin
+            entry[port]      = route_mem[index_of(node, port, dst)];
             entry_node[port] = node;
-            entry_dst[port] = dst;
-            ra_route[port] = entry[port].route;
-            ra_valid[port] = 1'b1;
-            found = port + 1;
+            entry_dst[port]  = dst;
+            ra_route[port]   = entry[port].route;
+            ra_valid[port]   = 1'b1;
+            found            = port + 1;
           end
         end
       end
     end
     if (found == 0) $fatal(1, "tb_route: no entry can have an empty legal set");
-    $display("tb_route: offering a head with an empty legal set on input %s, expect the design's assertion",
-             port_name(found - 1));
+    $display(
+        "tb_route: offering a head with an empty legal set on input %s, expect the design's assertion",
+        port_name(found - 1));
     @(negedge clk);
     check_request(found - 1, '0);
     if (req[found-1] == '0) $display("tb_route: req_o stays zero with an empty legal set");
@@ -806,39 +859,40 @@ module tb_route;
     int unsigned cycles;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "route";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
-    region_mode = $value$plusargs("PATTERN=%s", pattern_label) || $value$plusargs("FAULTS=%s", pattern_label);
-    $display("tb_route: test %s, %0dx%0d mesh, credit counts up to %0d%s", test_name, COLS, ROWS, FIFO_DEPTH,
-             region_mode ? {", fault pattern ", pattern_label} : ", no faults");
+    region_mode = $value$plusargs("PATTERN=%s", pattern_label) ||
+        $value$plusargs("FAULTS=%s", pattern_label);
+    $display("tb_route: test %s, %0dx%0d mesh, credit counts up to %0d%s", test_name, COLS, ROWS,
+             FIFO_DEPTH, region_mode ? {", fault pattern ", pattern_label} : ", no faults");
     read_tables();
 
     // Hold reset with nothing offered
-    cycle = 0;
-    errors = 0;
-    offers = 0;
-    rst_n = 1'b0;
-    ra_valid = '0;
-    grant = '0;
-    tie = '0;
-    perm = '0;
-    nbr_left = '0;
-    nbr_right = '0;
+    cycle      = 0;
+    errors     = 0;
+    offers     = 0;
+    rst_n      = 1'b0;
+    ra_valid   = '0;
+    grant      = '0;
+    tie        = '0;
+    perm       = '0;
+    nbr_left   = '0;
+    nbr_right  = '0;
     credit_cnt = '0;
-    wr_dst = '0;
-    records = '0;
-    turn_mask = '0;
+    wr_dst     = '0;
+    records    = '0;
+    turn_mask  = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      coord[port] = '0;
-      conn[port] = '0;
-      ra_route[port] = '0;
-      held_valid[port] = 1'b0;
-      held_port[port] = 0;
+      coord[port]         = '0;
+      conn[port]          = '0;
+      ra_route[port]      = '0;
+      held_valid[port]    = 1'b0;
+      held_port[port]     = 0;
       dropped_valid[port] = 1'b0;
-      dropped_port[port] = 0;
-      expected[port] = '0;
-      loaded[port] = 1'b0;
-      entry[port] = '0;
-      entry_node[port] = 0;
-      entry_dst[port] = 0;
+      dropped_port[port]  = 0;
+      expected[port]      = '0;
+      loaded[port]        = 1'b0;
+      entry[port]         = '0;
+      entry_node[port]    = 0;
+      entry_dst[port]     = 0;
     end
     repeat (3) @(posedge clk);
     #1;
@@ -861,10 +915,12 @@ module tb_route;
     $display("tb_route: %0d offers, %0d grants", offers, cov_grant);
     $display("tb_route: decided by credit %0d, by tie_i high %0d, by tie_i low %0d", cov_credit,
              cov_tie_high, cov_tie_low);
-    $display("tb_route: held against credit %0d, replaced on own permission %0d, on neighbor bit %0d, dropped %0d",
-             cov_hold_against_credit, cov_replace_own, cov_replace_neighbor, cov_drop);
+    $display(
+        "tb_route: held against credit %0d, replaced on own permission %0d, on neighbor bit %0d, dropped %0d",
+        cov_hold_against_credit, cov_replace_own, cov_replace_neighbor, cov_drop);
     if (region_mode) begin
-      $display("tb_route: forced ports taken %0d, %0d against a denied turn", cov_forced, cov_forced_turn);
+      $display("tb_route: forced ports taken %0d, %0d against a denied turn", cov_forced,
+               cov_forced_turn);
     end
     if (!$test$plusargs("EMPTY")) begin
       if (cov_credit == 0 || cov_tie_high == 0 || cov_tie_low == 0 || cov_hold_against_credit == 0 ||
