@@ -9,12 +9,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/bk_*.sv" -match "*rst_ni*"
 // also read by disable iff in the assertions.
 lint_off -rule SYNCASYNCNET -file "*rtl/bk_rst_sync.sv" -match "*sync_q*"
 
-// st_o is the per-output traversal strobe for the router-window flit counters,
-// and turn_cand is the candidate-turn summary for bead migration. Neither
-// consumer is built in this release.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_router.sv" -match "*'st'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_router.sv" -match "*'turn_cand'*"
-
 // Linting bk_router alone leaves the package constants of the mesh top and
 // the root unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"

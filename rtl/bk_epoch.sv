@@ -3,10 +3,11 @@
 module bk_epoch
   import bk_pkg::*;
 #(
-  parameter int unsigned COLS       = 12,
-  parameter int unsigned ROWS       = 8,
-  parameter int unsigned FLIT_W     = 256,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 12,
+  parameter int unsigned ROWS           = 8,
+  parameter int unsigned FLIT_W         = 256,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          RUNTIME_RETIRE = 1'b1
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -33,7 +34,9 @@ module bk_epoch
   input  logic                      quiet_i,
   input  logic                      idle_i,
   input  logic                      retire_req_i,
-  output logic                      retire_ack_o
+  output logic                      retire_ack_o,
+  output logic                      retire_o,
+  input  router_view_t              view_i
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -198,7 +201,12 @@ module bk_epoch
 
   // Inputs kept for the router window and run-time retirement
   logic unused;
-  assign unused = ^{mismatch_count, retire_req_i, status_i.harvested, status_i.sacrificed};
+  assign unused = ^{
+    mismatch_count, retire_req_i, status_i.harvested, status_i.sacrificed, RUNTIME_RETIRE, view_i
+  };
+
+  // Run-time retirement is not built yet
+  assign retire_o = 1'b0;
 
   // Assertions
   a_ack_held :

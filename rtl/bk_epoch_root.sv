@@ -3,10 +3,12 @@
 module bk_epoch_root
   import bk_pkg::*;
 #(
-  parameter int unsigned COLS       = 12,
-  parameter int unsigned ROWS       = 8,
-  parameter int unsigned FLIT_W     = 256,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 12,
+  parameter int unsigned ROWS           = 8,
+  parameter int unsigned FLIT_W         = 256,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          BEAD_MIGRATION = 1'b1,
+  parameter bit          RUNTIME_RETIRE = 1'b1
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -343,6 +345,8 @@ module bk_epoch_root
   logic unused;
   assign unused = ^{
     pprot_i,
+    BEAD_MIGRATION,
+    RUNTIME_RETIRE,
     paddr_i[WORD_LSB-1:0],
     tree_up_i.idle,
     tree_up_i.retire,

@@ -3,11 +3,13 @@
 module bk_noc
   import bk_pkg::*;
 #(
-  parameter  int unsigned COLS       = 12,
-  parameter  int unsigned ROWS       = 8,
-  parameter  int unsigned FLIT_W     = 256,
-  parameter  int unsigned FIFO_DEPTH = 4,
-  localparam int unsigned TILES      = COLS * ROWS
+  parameter  int unsigned COLS           = 12,
+  parameter  int unsigned ROWS           = 8,
+  parameter  int unsigned FLIT_W         = 256,
+  parameter  int unsigned FIFO_DEPTH     = 4,
+  parameter  bit          BEAD_MIGRATION = 1'b1,
+  parameter  bit          RUNTIME_RETIRE = 1'b1,
+  localparam int unsigned TILES          = COLS * ROWS
 ) (
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
@@ -72,10 +74,12 @@ module bk_noc
   );
 
   bk_epoch_root #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .BEAD_MIGRATION(BEAD_MIGRATION),
+    .RUNTIME_RETIRE(RUNTIME_RETIRE)
   ) u_root (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
@@ -171,10 +175,12 @@ module bk_noc
       end
 
       bk_router #(
-        .COLS      (COLS),
-        .ROWS      (ROWS),
-        .FLIT_W    (FLIT_W),
-        .FIFO_DEPTH(FIFO_DEPTH)
+        .COLS          (COLS),
+        .ROWS          (ROWS),
+        .FLIT_W        (FLIT_W),
+        .FIFO_DEPTH    (FIFO_DEPTH),
+        .BEAD_MIGRATION(BEAD_MIGRATION),
+        .RUNTIME_RETIRE(RUNTIME_RETIRE)
       ) u_router (
         .clk_i          (clk_i),
         .rst_ni         (rst_n),

@@ -63,8 +63,11 @@ package bk_pkg;
     TURN_NW = 2'd3
   } turn_e;
 
-  // Stored static route of a head
+  // Stored static route of a head. next_turn holds the restricted turns the
+  // head could take at the neighbor behind each candidate: ES and EN behind
+  // east, SW behind south, NW behind north.
   typedef struct packed {
+    logic [NUM_TURNS-1:0] next_turn;
     logic [NUM_PORTS-1:0] cand;
     logic [NUM_PORTS-1:0] forced;
     logic [NUM_DIRS-1:0]  need_left;
@@ -89,11 +92,25 @@ package bk_pkg;
     logic [NUM_TURNS-1:0][COORD_W-1:0] mask_stop;
   } region_side_t;
 
+  // Bead migration exchange toward one neighbor. demand names the restricted
+  // turns that heads of the sender would like to take at the receiver. ack
+  // answers a fence of the receiver's turn. The request lines run along a
+  // column segment toward a bead, and pass hands a bead to the receiver.
+  typedef struct packed {
+    logic [NUM_TURNS-1:0] demand;
+    logic [NUM_TURNS-1:0] ack;
+    logic                 cw_req;
+    logic                 ccw_req;
+    logic                 cw_pass;
+    logic                 ccw_pass;
+  } bead_side_t;
+
   // Sideband toward one neighbor, registered at the sender
   typedef struct packed {
     logic         alive;
     logic         perm_left;
     logic         perm_right;
+    bead_side_t   bead;
     region_side_t region;
   } side_t;
 
@@ -111,6 +128,15 @@ package bk_pkg;
     logic retired;
     logic sacrificed;
   } node_status_t;
+
+  // Moves a bead may not make from this node: a pin stops both directions,
+  // a bound one of them
+  typedef struct packed {
+    logic cw_stop_up;
+    logic cw_stop_down;
+    logic ccw_stop_up;
+    logic ccw_stop_down;
+  } bead_limit_t;
 
   // Fault regions
   localparam int unsigned REGION_RECORDS = 2;
@@ -150,6 +176,23 @@ package bk_pkg;
     logic               ext_north;
     logic [COORD_W-1:0] ref_row;
   } region_rec_t;
+
+  // Router state shown in its register window
+  typedef struct packed {
+    node_status_t                     status;
+    logic [NUM_DIRS-1:0]              conn;
+    logic [NUM_TURNS-1:0]             mask;
+    bead_pos_e                        cw;
+    bead_pos_e                        ccw;
+    bead_limit_t                      limit;
+    logic [NUM_TURNS-1:0]             perm;
+    logic [NUM_DIRS-1:0]              lbdr_left;
+    logic [NUM_DIRS-1:0]              lbdr_right;
+    region_rec_t [REGION_RECORDS-1:0] rec;
+    logic [NUM_PORTS-1:0]             flit;
+    logic                             eject;
+    logic                             bead_move;
+  } router_view_t;
 
   // Error responses
   typedef enum logic [2:0] {
@@ -229,7 +272,8 @@ package bk_pkg;
     PHASE_RESUME = 4'd5,
     PHASE_RUN    = 4'd6,
     PHASE_PAUSE  = 4'd7,
-    PHASE_DRAIN  = 4'd8
+    PHASE_DRAIN  = 4'd8,
+    PHASE_CUT    = 4'd9
   } epoch_phase_e;
 
   // APB map

@@ -11,6 +11,7 @@ module bk_region
   input  coord_t                            coord_i,
   input  logic                              harvest_i,
   input  logic                              retire_req_i,
+  input  logic                              retire_i,
   input  logic         [      NUM_DIRS-1:0] nbr_alive_i,
   input  region_side_t [      NUM_DIRS-1:0] rside_i,
   output region_side_t [      NUM_DIRS-1:0] rside_o,
@@ -25,7 +26,8 @@ module bk_region
   output logic                              bead_init_o,
   output bead_pos_e                         cw_init_o,
   output bead_pos_e                         ccw_init_o,
-  output logic                              ready_o
+  output logic                              ready_o,
+  output bead_limit_t                       limit_o
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -352,6 +354,11 @@ module bk_region
   assign ccw_init_o = conn_q[NORTH] ? BEAD_ABOVE : BEAD_HERE;
   assign bead_init_o = bead_init_q;
   assign ready_o = ready_q;
+
+  // Pins and bounds, and run-time retirement, are not built yet
+  assign limit_o = '0;
+  logic unused_retire;
+  assign unused_retire = retire_i;
 
   // Status consistency
   a_enabled_not_faulty :

@@ -22,6 +22,7 @@ module bk_route
   input  logic        [     NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt_i,
   input  logic                                           tie_i,
   input  logic                                           grant_i,
+  input  logic        [     NUM_PORTS-1:0]               out_locked_i,
   output logic        [     NUM_PORTS-1:0]               req_o
 );
 
@@ -318,6 +319,12 @@ module bk_route
       wr_route_o.need_left[NORTH]     = kept[NORTH] && dst_west;
       wr_route_o.need_right[SOUTH]    = kept[SOUTH] && dst_west;
     end
+
+    // Name the turns a candidate would like at the next node
+    wr_route_o.next_turn[TURN_ES] = wr_route_o.cand[PORT_EAST] && dst_south;
+    wr_route_o.next_turn[TURN_EN] = wr_route_o.cand[PORT_EAST] && dst_north;
+    wr_route_o.next_turn[TURN_SW] = wr_route_o.cand[PORT_SOUTH] && dst_west;
+    wr_route_o.next_turn[TURN_NW] = wr_route_o.cand[PORT_NORTH] && dst_west;
   end
 
   // Look up the own-node turn of each output
@@ -432,5 +439,10 @@ module bk_route
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> (req_o != '0))
   else $error("bk_route: grant without a request");
+
+  // Output locks are not used by the selection yet, and the next-node turns
+  // only by bead migration
+  logic unused_locks;
+  assign unused_locks = ^{out_locked_i, ra_route_i.next_turn};
 
 endmodule

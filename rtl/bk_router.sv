@@ -3,10 +3,12 @@
 module bk_router
   import bk_pkg::*;
 #(
-  parameter int unsigned COLS       = 12,
-  parameter int unsigned ROWS       = 8,
-  parameter int unsigned FLIT_W     = 256,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 12,
+  parameter int unsigned ROWS           = 8,
+  parameter int unsigned FLIT_W         = 256,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          BEAD_MIGRATION = 1'b1,
+  parameter bit          RUNTIME_RETIRE = 1'b1
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -63,6 +65,15 @@ module bk_router
   epoch_phase_e                                     phase;
   logic                                             poll;
   logic                                             quiet;
+  bead_limit_t                                      bead_limit;
+  bead_side_t   [      NUM_DIRS-1:0]                bead_in;
+  bead_side_t   [      NUM_DIRS-1:0]                bead_out;
+  bead_pos_e                                        bead_cw;
+  bead_pos_e                                        bead_ccw;
+  logic                                             bead_move;
+  logic                                             retire;
+  router_view_t                                     view;
+  logic         [     NUM_PORTS-1:0]                out_locked;
 
   // Data path
   link_ctl_t    [     NUM_PORTS-1:0]                wr_ctl;
@@ -96,10 +107,12 @@ module bk_router
     assign nbr_left[dir] = side_i[dir].perm_left;
     assign nbr_right[dir] = side_i[dir].perm_right;
     assign rside_in[dir] = side_i[dir].region;
+    assign bead_in[dir] = side_i[dir].bead;
     assign side_o[dir] = '{
             alive: alive,
             perm_left: exp_left[dir],
             perm_right: exp_right[dir],
+            bead: bead_out[dir],
             region: rside_out[dir]
         };
   end
@@ -113,6 +126,7 @@ module bk_router
     .coord_i     (coord_i),
     .harvest_i   (harvest_i),
     .retire_req_i(retire_req_i),
+    .retire_i    (retire),
     .nbr_alive_i (nbr_alive),
     .rside_i     (rside_in),
     .rside_o     (rside_out),
@@ -127,10 +141,13 @@ module bk_router
     .bead_init_o (bead_init),
     .cw_init_o   (cw_init),
     .ccw_init_o  (ccw_init),
-    .ready_o     (region_ready)
+    .ready_o     (region_ready),
+    .limit_o     (bead_limit)
   );
 
-  bk_turn_ctl u_turn_ctl (
+  bk_turn_ctl #(
+    .BEAD_MIGRATION(BEAD_MIGRATION)
+  ) u_turn_ctl (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .init_i     (bead_init),
@@ -140,7 +157,15 @@ module bk_router
     .conn_i     (conn),
     .perm_o     (perm),
     .exp_left_o (exp_left),
-    .exp_right_o(exp_right)
+    .exp_right_o(exp_right),
+    .limit_i    (bead_limit),
+    .turn_cand_i(turn_cand),
+    .lock_i     (lock),
+    .bead_side_i(bead_in),
+    .bead_side_o(bead_out),
+    .cw_o       (bead_cw),
+    .ccw_o      (bead_ccw),
+    .move_o     (bead_move)
   );
 
   bk_lfsr u_lfsr (
@@ -187,6 +212,7 @@ module bk_router
       .credit_cnt_i(credit_cnt),
       .tie_i       (lfsr[port]),
       .grant_i     (grant[port]),
+      .out_locked_i(out_locked),
       .req_o       (req[port])
     );
 
@@ -251,10 +277,11 @@ module bk_router
   );
 
   bk_epoch #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .RUNTIME_RETIRE(RUNTIME_RETIRE)
   ) u_epoch (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -281,7 +308,34 @@ module bk_router
     .quiet_i        (quiet),
     .idle_i         (xbar_idle && (&in_empty)),
     .retire_req_i   (retire_req_i),
-    .retire_ack_o   (retire_ack_o)
+    .retire_ack_o   (retire_ack_o),
+    .retire_o       (retire),
+    .view_i         (view)
   );
+
+  // Outputs held by a worm
+  always_comb begin
+    out_locked = '0;
+    for (int unsigned in = 0; in < NUM_PORTS; in++) begin
+      out_locked |= lock[in];
+    end
+  end
+
+  // Collect the state shown in the router window
+  assign view = '{
+          status: status,
+          conn: conn,
+          mask: mask,
+          cw: bead_cw,
+          ccw: bead_ccw,
+          limit: bead_limit,
+          perm: perm,
+          lbdr_left: nbr_left,
+          lbdr_right: nbr_right,
+          rec: records,
+          flit: st,
+          eject: ej_tvalid_o && ej_tready_i && ej_tlast_o,
+          bead_move: bead_move
+      };
 
 endmodule

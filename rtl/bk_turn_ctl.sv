@@ -2,17 +2,27 @@
 
 module bk_turn_ctl
   import bk_pkg::*;
-(
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      init_i,
-  input  bead_pos_e                 cw_init_i,
-  input  bead_pos_e                 ccw_init_i,
-  input  logic      [NUM_TURNS-1:0] mask_i,
-  input  logic      [ NUM_DIRS-1:0] conn_i,
-  output logic      [NUM_TURNS-1:0] perm_o,
-  output logic      [ NUM_DIRS-1:0] exp_left_o,
-  output logic      [ NUM_DIRS-1:0] exp_right_o
+#(
+  parameter bit BEAD_MIGRATION = 1'b1
+) (
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       init_i,
+  input  bead_pos_e                                  cw_init_i,
+  input  bead_pos_e                                  ccw_init_i,
+  input  logic        [NUM_TURNS-1:0]                mask_i,
+  input  logic        [ NUM_DIRS-1:0]                conn_i,
+  output logic        [NUM_TURNS-1:0]                perm_o,
+  output logic        [ NUM_DIRS-1:0]                exp_left_o,
+  output logic        [ NUM_DIRS-1:0]                exp_right_o,
+  input  bead_limit_t                                limit_i,
+  input  logic        [NUM_PORTS-1:0][NUM_TURNS-1:0] turn_cand_i,
+  input  logic        [NUM_PORTS-1:0][NUM_PORTS-1:0] lock_i,
+  input  bead_side_t  [ NUM_DIRS-1:0]                bead_side_i,
+  output bead_side_t  [ NUM_DIRS-1:0]                bead_side_o,
+  output bead_pos_e                                  cw_o,
+  output bead_pos_e                                  ccw_o,
+  output logic                                       move_o
 );
 
   // Reset parks cw below and ccw above every node, which forbids ES and EN
@@ -109,11 +119,19 @@ module bk_turn_ctl
     end
   end
 
-  assign perm_o       = perm_q;
-  assign exp_left_o   = exp_left_q;
-  assign exp_right_o  = exp_right_q;
+  assign perm_o      = perm_q;
+  assign cw_o        = cw_q;
+  assign ccw_o       = ccw_q;
 
-  assign bead_allowed = bead_perm(cw_q, ccw_q);
+  // Migration is not built yet
+  assign bead_side_o = '0;
+  assign move_o      = 1'b0;
+  logic unused_migration;
+  assign unused_migration = ^{BEAD_MIGRATION, limit_i, turn_cand_i, lock_i, bead_side_i};
+  assign exp_left_o       = exp_left_q;
+  assign exp_right_o      = exp_right_q;
+
+  assign bead_allowed     = bead_perm(cw_q, ccw_q);
 
   // Bead encodings
   a_init_legal :

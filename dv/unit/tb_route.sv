@@ -18,12 +18,20 @@ module tb_route;
 
   typedef logic [NUM_PORTS-1:0] mask_t;
 
-  // One line of route.hex: the model's route_t and the turn each candidate makes
+  // The model's stored route, route_t without the next-node turns
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] cand;
+    logic [NUM_PORTS-1:0] forced;
+    logic [NUM_DIRS-1:0]  need_left;
+    logic [NUM_DIRS-1:0]  need_right;
+  } model_route_t;
+
+  // One line of route.hex: the model's route and the turn each candidate makes
   typedef struct packed {
     logic [2:0]                unused;
     logic [NUM_PORTS-1:0][1:0] turn;
     mask_t                     own;
-    route_t                    route;
+    model_route_t              route;
   } entry_t;
 
   // One line of node.hex: connectivity and bead bits at the initial beads
@@ -307,7 +315,7 @@ module tb_route;
     dropped_valid[port] = 1'b0;
     coord[port]         = coord_of(node);
     conn[port]          = node_mem[node].conn;
-    ra_route[port]      = entry[port].route;
+    ra_route[port]      = route_t'(entry[port].route);
   endfunction
 
   // Read the tables next to the legal.hex that the runner names
@@ -431,7 +439,7 @@ module tb_route;
           entry_dst[port]  = dst;
           coord[port]      = coord_of(node);
           conn[port]       = bits.conn;
-          ra_route[port]   = entry[port].route;
+          ra_route[port]   = route_t'(entry[port].route);
           ra_valid[port]   = input_active(node, port) && legal_mem[index_of(node, port, dst)] != '0;
           grant[port]      = ra_valid[port];
           tie[port]        = 1'($urandom_range(1, 0));
@@ -476,7 +484,7 @@ module tb_route;
     logic    got_needs;
     logic    dead;
     string   name;
-    want   = entry[port].route;
+    want   = route_t'(entry[port].route);
     got    = wr_route[port];
     status = status_mem[entry_node[port]];
     for (int out = 0; out < NUM_PORTS; out++) begin
@@ -548,7 +556,7 @@ module tb_route;
           entry_dst[port]  = dst;
           coord[port]      = coord_of(node);
           conn[port]       = node_mem[node].conn;
-          ra_route[port]   = entry[port].route;
+          ra_route[port]   = route_t'(entry[port].route);
           ra_valid[port]   = input_active(node, port) && entry[port].route.forced != '0;
           grant[port]      = ra_valid[port];
           tie[port]        = 1'($urandom_range(1, 0));
@@ -838,7 +846,7 @@ module tb_route;
             entry[port]      = route_mem[index_of(node, port, dst)];
             entry_node[port] = node;
             entry_dst[port]  = dst;
-            ra_route[port]   = entry[port].route;
+            ra_route[port]   = route_t'(entry[port].route);
             ra_valid[port]   = 1'b1;
             found            = port + 1;
           end
