@@ -270,7 +270,15 @@ Ordering where requests meet
        The local input that keeps requesting one output waits at most 32
        cycles in which the output is free and granted to another input, and
        is then granted within four more grants of that output to other
-       inputs, so within 36 in all.
+       inputs, so within 36 in all. Grants made while the head still waits
+       behind the tail of its input's previous worm are not counted.
+   * - A waiting head and the output it has chosen
+     - The head keeps its output while that output is legal and not locked
+       by another worm. When another worm holds it, the head chooses again
+       among its legal outputs: unlocked outputs first, then the one with more
+       credits, then the tie-break bit. A head that has waited 8 cycles keeps
+       its output while it stays legal, locked or not, so the bounds of the
+       row above apply from then on.
    * - A router output and its next worm
      - A new worm can be granted an output in the cycle the previous worm's
        tail leaves, with no idle cycle.
@@ -298,8 +306,8 @@ carries half of that.
 
 Away from fault regions routing is minimal. Each hop moves the head closer
 to its destination, and among the productive directions that the turn
-restrictions allow, the output with more free downstream buffer space is
-chosen. Around fault regions packets follow the detour table of
+restrictions allow, an output that no other worm holds is preferred, and
+among those the one with more free downstream buffer space. Around fault regions packets follow the detour table of
 ``routing.rst``. In a mesh without faults, the
 turn restrictions at their initial positions permit the east-to-south turn
 only in row 0 and the east-to-north turn only in the top row, so a packet

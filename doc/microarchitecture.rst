@@ -116,14 +116,27 @@ bk_route
   candidate whose own turn is set in ``mask_i`` is dropped at write. Dynamic part, in RA: the stored
   candidates are masked by the own-node permission of the turn that each
   candidate makes (``perm_i``, unless forced) and by the neighbor LBDR bits
-  (``nbr_left_i``, ``nbr_right_i``). Among the remaining legal outputs the one
-  with the larger ``credit_cnt_i`` wins. Among outputs with equal largest
-  counts, ``tie_i`` high picks the lowest port index and ``tie_i`` low the
-  highest. The choice is kept in a register while ``ra_valid_i`` stays high,
-  the choice stays legal and no ``grant_i`` has come. It is dropped when
-  ``ra_valid_i`` falls, and replaced in the same cycle when it becomes
-  illegal. ``req_o`` is one-hot or zero.
-  An offered head with an empty legal set fires an assertion.
+  (``nbr_left_i``, ``nbr_right_i``). Among the remaining legal outputs an
+  output whose ``out_locked_i`` bit is low beats one whose bit is high, then
+  the larger ``credit_cnt_i`` wins. Among outputs ranked equal, ``tie_i``
+  high picks the lowest port index and ``tie_i`` low the highest. The ranking
+  uses only registered inputs, so it is formed in parallel with the legal
+  set and adds no gate level after it. The choice is kept in a register
+  while ``ra_valid_i`` stays high, the choice stays legal, its
+  ``out_locked_i`` bit is low and no ``grant_i`` has come. A wait counter
+  counts the cycles with ``ra_valid_i`` high and no grant, and from
+  ``FREEZE_WAIT`` (8) on the head is frozen: the choice is kept while legal
+  whatever ``out_locked_i`` shows. The choice is dropped when ``ra_valid_i``
+  falls, and replaced in the same cycle when it becomes illegal, or locked
+  before the head is frozen. ``req_o`` is one-hot or zero. ``out_locked_i``
+  is also high for an output held by the input's own worm, so a head behind
+  a tail leaves that output for an unlocked one if it has one.
+  ``wr_route_o.next_turn`` names the restricted turns that the head could
+  take at the neighbor behind its candidates: ES and EN behind east (toward
+  a destination south or north), SW behind south and NW behind north (toward
+  a destination west). Assertions: request one-hot, legal and idle without
+  an offer, an offered head with an empty legal set, a legal unlocked choice
+  kept, and a frozen head that leaves a legal output.
 
 bk_alloc
   One round-robin arbiter per output over the inputs that request it. An

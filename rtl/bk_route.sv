@@ -26,6 +26,11 @@ module bk_route
   output logic        [     NUM_PORTS-1:0]               req_o
 );
 
+  // Cycles a waiting head may leave an output held by another worm, after
+  // which it keeps its choice while legal so that the allocator's bound applies
+  localparam int unsigned FREEZE_WAIT = 8;
+  localparam int unsigned WAIT_W = $clog2(FREEZE_WAIT + 1);
+
   // The local input has no direction of its own to exclude
   localparam logic [NUM_PORTS-1:0] BACK_PORT = (IN_PORT == PORT_LOCAL) ? '0 : port_bit(IN_PORT);
 
@@ -68,9 +73,14 @@ module bk_route
   logic   [     NUM_PORTS-1:0]                legal;
   logic   [     NUM_PORTS-1:0][NUM_PORTS-1:0] beats;
   logic   [     NUM_PORTS-1:0]                pick;
+  logic   [     NUM_PORTS-1:0]                out_free;
+  logic                                       frozen;
+  logic                                       held_blocked;
   logic                                       keep;
   logic   [     NUM_PORTS-1:0]                choice_d;
   logic   [     NUM_PORTS-1:0]                choice_q;
+  logic   [        WAIT_W-1:0]                wait_d;
+  logic   [        WAIT_W-1:0]                wait_q;
 
   // Locate the destination
   assign dst       = wr_dst_i;
@@ -349,19 +359,26 @@ module bk_route
     end
   end
 
-  assign legal = ra_route_i.cand & (ra_route_i.forced | turn_ok) & nbr_ok;
+  assign legal    = ra_route_i.cand & (ra_route_i.forced | turn_ok) & nbr_ok;
 
-  // Rank every pair of outputs in parallel to keep RA shallow
+  // Rank every pair of outputs from registers only, in parallel with the legal set.
+  // An unlocked output beats a locked one, then the larger credit count, then tie_i.
+  assign out_free = ~out_locked_i;
+
   always_comb begin
     beats = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned other = 0; other < NUM_PORTS; other++) begin
         if (port < other) begin
-          beats[port][other] = (credit_cnt_i[port] > credit_cnt_i[other])
-                            || ((credit_cnt_i[port] == credit_cnt_i[other]) && tie_i);
+          beats[port][other] = (out_free[port] && !out_free[other])
+                            || ((out_free[port] == out_free[other])
+                            && ((credit_cnt_i[port] > credit_cnt_i[other])
+                            || ((credit_cnt_i[port] == credit_cnt_i[other]) && tie_i)));
         end else if (port > other) begin
-          beats[port][other] = (credit_cnt_i[port] > credit_cnt_i[other])
-                            || ((credit_cnt_i[port] == credit_cnt_i[other]) && !tie_i);
+          beats[port][other] = (out_free[port] && !out_free[other])
+                            || ((out_free[port] == out_free[other])
+                            && ((credit_cnt_i[port] > credit_cnt_i[other])
+                            || ((credit_cnt_i[port] == credit_cnt_i[other]) && !tie_i)));
         end
       end
     end
@@ -379,16 +396,32 @@ module bk_route
     end
   end
 
-  // Hold the choice until grant, and drop it once it turns illegal
-  assign keep     = ra_valid_i && |(choice_q & legal);
-  assign req_o    = keep ? choice_q : (ra_valid_i ? pick : '0);
-  assign choice_d = grant_i ? '0 : req_o;
+  // Leave a held output that another worm has locked, unless the head is frozen
+  assign frozen       = (wait_q == WAIT_W'(FREEZE_WAIT));
+  assign held_blocked = !frozen && ((choice_q & out_locked_i) != '0);
+
+  // Hold the choice until grant, and drop it once it turns illegal or blocked
+  assign keep         = ra_valid_i && !held_blocked && |(choice_q & legal);
+  assign req_o        = keep ? choice_q : (ra_valid_i ? pick : '0);
+  assign choice_d     = grant_i ? '0 : req_o;
+
+  // Count the cycles the offered head has waited
+  always_comb begin
+    wait_d = wait_q;
+    if (!ra_valid_i || grant_i) begin
+      wait_d = '0;
+    end else if (!frozen) begin
+      wait_d = wait_q + WAIT_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       choice_q <= '0;
+      wait_q   <= '0;
     end else begin
       choice_q <= choice_d;
+      wait_q   <= wait_d;
     end
   end
 
@@ -440,9 +473,27 @@ module bk_route
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> (req_o != '0))
   else $error("bk_route: grant without a request");
 
-  // Output locks are not used by the selection yet, and the next-node turns
-  // only by bead migration
-  logic unused_locks;
-  assign unused_locks = ^{out_locked_i, ra_route_i.next_turn};
+  // Selection rule
+  a_wait_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(FREEZE_WAIT))
+  else $error("bk_route: wait count %0d above %0d", $sampled(wait_q), FREEZE_WAIT);
+
+  a_keep_unblocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ra_valid_i && |(choice_q & legal) && ((choice_q & out_locked_i) == '0) |-> (req_o == choice_q))
+  else $error("bk_route: left held output %b, which is legal and unlocked", choice_q);
+
+  // A frozen head changes its output only when that output turns illegal
+  a_frozen_keeps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ra_valid_i && frozen && |($past(
+      req_o
+  ) & legal) |-> (req_o == $past(
+      req_o
+  )))
+  else $error("bk_route: frozen head left its legal output %b", $past(req_o));
+
+  // The next-node turns are read only by bead migration
+  logic unused_next_turn;
+  assign unused_next_turn = ^ra_route_i.next_turn;
 
 endmodule

@@ -16,6 +16,9 @@ module tb_route;
   localparam int unsigned REGION_WORDS = 4;
   localparam int unsigned REGION_W = 8 * LABEL_CHARS;
 
+  // Waiting cycles after which a head keeps a locked output (interface specification, ordering table)
+  localparam int unsigned FREEZE_WAIT = 8;
+
   typedef logic [NUM_PORTS-1:0] mask_t;
 
   // The model's stored route, route_t without the next-node turns
@@ -77,6 +80,7 @@ module tb_route;
   logic        [     NUM_PORTS-1:0][CREDIT_W-1:0] credit_cnt;
   logic        [     NUM_PORTS-1:0]               tie;
   logic        [     NUM_PORTS-1:0]               grant;
+  mask_t                                          out_locked;
   mask_t                                          req        [           NUM_PORTS];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dut
@@ -100,6 +104,7 @@ module tb_route;
       .credit_cnt_i(credit_cnt),
       .tie_i       (tie[port]),
       .grant_i     (grant[port]),
+      .out_locked_i(out_locked),
       .req_o       (req[port])
     );
   end
@@ -116,6 +121,7 @@ module tb_route;
   int unsigned held_port               [NUM_PORTS];
   logic        dropped_valid           [NUM_PORTS];
   int unsigned dropped_port            [NUM_PORTS];
+  int unsigned waited                  [NUM_PORTS];
   mask_t       expected                [NUM_PORTS];
 
   int unsigned cycle;
@@ -137,6 +143,10 @@ module tb_route;
   int unsigned cov_forced;
   int unsigned cov_forced_turn;
   int unsigned cov_dead;
+  int unsigned cov_unlocked_first;
+  int unsigned cov_leave_locked;
+  int unsigned cov_frozen_locked;
+  int unsigned cov_next_turn;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -184,7 +194,12 @@ module tb_route;
     return mask | (item.route.cand & item.route.forced);
   endfunction
 
-  // Pick by credit count, lowest port on a tie when tie_i is high
+  // Rank an output: unlocked before locked, then by credit count
+  function automatic int rank(int unsigned port);
+    return (out_locked[port] ? 0 : FIFO_DEPTH + 1) + int'(credit_cnt[port]);
+  endfunction
+
+  // Pick the best ranked output, lowest port on a tie when tie_i is high
   function automatic mask_t pick(mask_t legal, logic tie_bit);
     int best;
     int chosen;
@@ -192,8 +207,8 @@ module tb_route;
     chosen = -1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (legal[port]) begin
-        if (int'(credit_cnt[port]) > best || (int'(credit_cnt[port]) == best && !tie_bit)) begin
-          best   = int'(credit_cnt[port]);
+        if (rank(port) > best || (rank(port) == best && !tie_bit)) begin
+          best   = rank(port);
           chosen = port;
         end
       end
@@ -215,22 +230,28 @@ module tb_route;
                entry_node[port] % COLS, entry_node[port] / COLS, entry_dst[port] % COLS,
                entry_dst[port] / COLS, what);
       $display(
-          "     legal %s, credits N%0d E%0d S%0d W%0d L%0d, tie_i %0d, held %s, expected %s, req_o %s",
+          "     legal %s, credits N%0d E%0d S%0d W%0d L%0d, locked %s, tie_i %0d, held %s after %0d cycles, expected %s, req_o %s",
           ports_text(legal), credit_cnt[0], credit_cnt[1], credit_cnt[2], credit_cnt[3],
-          credit_cnt[4], tie[port], held_valid[port] ? ports_text(port_bit(port_e'(held_port[port]))
-          ) : "-", ports_text(expected[port]), ports_text(req[port]));
+          credit_cnt[4], ports_text(out_locked), tie[port], held_valid[port] ? ports_text(
+          port_bit(port_e'(held_port[port]))) : "-", waited[port], ports_text(expected[port]),
+          ports_text(req[port]));
     end
   endfunction
 
-  // Compare one request with the reference and count which rule decided it
+  // Compare one request with the reference and count which rule decided it.
+  // A held output is kept while legal and unlocked, and while legal once the head is frozen.
   function automatic void check_request(int unsigned port, mask_t legal);
     mask_t fresh;
     mask_t tied;
+    logic  frozen;
+    logic  held_legal;
     logic  holding;
     int    best;
 
-    fresh   = pick(legal, tie[port]);
-    holding = held_valid[port] && legal[held_port[port]];
+    fresh      = pick(legal, tie[port]);
+    frozen     = waited[port] >= FREEZE_WAIT;
+    held_legal = held_valid[port] && legal[held_port[port]];
+    holding    = held_legal && (frozen || !out_locked[held_port[port]]);
     if (!ra_valid[port]) expected[port] = '0;
     else if (holding) expected[port] = port_bit(port_e'(held_port[port]));
     else expected[port] = fresh;
@@ -247,17 +268,25 @@ module tb_route;
     if (!$onehot(req[port])) fail(port, "req_o is not one-hot", legal);
     else if ((req[port] & ~legal) != '0) fail(port, "req_o outside the legal set", legal);
     else if (holding && req[port] != expected[port]) fail(port, "held choice not kept", legal);
-    else if (!holding && credit_cnt[lowest(req[port])] != credit_cnt[lowest(fresh)])
+    else if (!holding && held_legal && req[port] == port_bit(
+            port_e'(held_port[port])
+        ) && fresh != req[port])
+      fail(port, "held output kept although another worm locked it", legal);
+    else if (!holding && out_locked[lowest(req[port])] && !out_locked[lowest(fresh)])
+      fail(port, "a locked output won over an unlocked legal output", legal);
+    else if (!holding && rank(lowest(req[port])) != rank(lowest(fresh)))
       fail(port, "a legal output with a larger credit count lost", legal);
     else if (req[port] != expected[port]) fail(port, "tie not broken as tie_i asks", legal);
 
     // Count the rule that decided
-    best = int'(credit_cnt[lowest(fresh)]);
+    best = rank(lowest(fresh));
     tied = '0;
     for (int other = 0; other < NUM_PORTS; other++) begin
-      if (legal[other] && int'(credit_cnt[other]) == best) tied[other] = 1'b1;
+      if (legal[other] && rank(other) == best) tied[other] = 1'b1;
     end
     if (holding && fresh != expected[port]) cov_hold_against_credit++;
+    if (holding && fresh != expected[port] && out_locked[held_port[port]]) cov_frozen_locked++;
+    if (held_legal && !holding && fresh != port_bit(port_e'(held_port[port]))) cov_leave_locked++;
     if (!holding && $countones(legal) > 1) begin
       if ($countones(tied) > 1) begin
         if (tie[port]) cov_tie_high++;
@@ -265,8 +294,16 @@ module tb_route;
       end else begin
         cov_credit++;
       end
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (legal[other] && out_locked[other] && int'(credit_cnt[other]) > int'(credit_cnt[lowest(
+                fresh
+            )]) && !out_locked[lowest(
+                fresh
+            )])
+          cov_unlocked_first++;
+      end
     end
-    if (held_valid[port] && !holding) begin
+    if (held_valid[port] && !held_legal) begin
       if (entry[port].own[held_port[port]] && !perm[entry[port].turn[held_port[port]]])
         cov_replace_own++;
       else cov_replace_neighbor++;
@@ -282,6 +319,7 @@ module tb_route;
   function automatic void advance(int unsigned port);
     held_valid[port] = ra_valid[port] && !grant[port] && expected[port] != '0;
     held_port[port]  = lowest(expected[port]);
+    waited[port]     = (ra_valid[port] && !grant[port]) ? waited[port] + 1 : 0;
     if (ra_valid[port] && grant[port]) cov_grant++;
   endfunction
 
@@ -291,6 +329,14 @@ module tb_route;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (mode < 5) credit_cnt[port] = CREDIT_W'($urandom_range(FIFO_DEPTH, 0));
       else if (mode < 8) credit_cnt[port] = CREDIT_W'($urandom_range(FIFO_DEPTH, FIFO_DEPTH - 1));
+    end
+  endfunction
+
+  // Lock outputs at random, or flip a few locks so that they last several cycles
+  function automatic void randomize_locks(logic flip);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!flip) out_locked[port] = $urandom_range(2, 0) == 0;
+      else if ($urandom_range(9, 0) < 2) out_locked[port] = !out_locked[port];
     end
   endfunction
 
@@ -433,6 +479,7 @@ module tb_route;
         nbr_left  = bits.left;
         nbr_right = bits.right;
         randomize_credits();
+        randomize_locks(1'b0);
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
           entry[port]      = route_mem[index_of(node, port, dst)];
           entry_node[port] = node;
@@ -487,6 +534,7 @@ module tb_route;
     want   = route_t'(entry[port].route);
     got    = wr_route[port];
     status = status_mem[entry_node[port]];
+    check_next_turn(port);
     for (int out = 0; out < NUM_PORTS; out++) begin
       name      = port_name(out);
       got_needs = out < NUM_DIRS && (got.need_left[out] || got.need_right[out]);
@@ -550,6 +598,7 @@ module tb_route;
         if ($urandom_range(1, 0) == 0) {perm, nbr_left, nbr_right} = '0;
         else {perm, nbr_left, nbr_right} = BEAD_BITS'($urandom);
         randomize_credits();
+        randomize_locks(1'b0);
         for (int unsigned port = 0; port < NUM_PORTS; port++) begin
           entry[port]      = route_mem[index_of(node, port, dst)];
           entry_node[port] = node;
@@ -590,6 +639,33 @@ module tb_route;
     end
   endtask
 
+  // The restricted turns a head could take at the neighbor behind each of its stored candidates
+  function automatic void check_next_turn(int unsigned port);
+    route_t                 got;
+    coord_t                 here;
+    coord_t                 dst;
+    logic   [NUM_TURNS-1:0] want;
+    got           = wr_route[port];
+    here          = coord_of(entry_node[port]);
+    dst           = coord_of(entry_dst[port]);
+    want          = '0;
+    want[TURN_ES] = got.cand[PORT_EAST] && dst.y < here.y;
+    want[TURN_EN] = got.cand[PORT_EAST] && dst.y > here.y;
+    want[TURN_SW] = got.cand[PORT_SOUTH] && dst.x < here.x;
+    want[TURN_NW] = got.cand[PORT_NORTH] && dst.x < here.x;
+    if (got.next_turn != want) begin
+      fail(port, $sformatf(
+           "next_turn %b for candidates %s, expected %b (ES SW EN NW from bit 0)",
+           got.next_turn,
+           ports_text(
+               got.cand
+           ),
+           want
+           ), '0);
+    end
+    if (want != '0) cov_next_turn++;
+  endfunction
+
   function automatic void check_static(int unsigned port, logic [NUM_DIRS-1:0] conn_mask);
     route_t want;
     route_t got;
@@ -598,6 +674,7 @@ module tb_route;
     want.need_left &= conn_mask;
     want.need_right &= conn_mask;
     got = wr_route[port];
+    check_next_turn(port);
     if (got.cand != want.cand) begin
       fail(port, $sformatf("cand %s, model %s", ports_text(got.cand), ports_text(want.cand)), '0);
     end
@@ -703,7 +780,8 @@ module tb_route;
       $fatal(1, "tb_route: the model's route at (2,1) is not S needing Rsw and W turning SW");
     end
 
-    // Offer with S ahead on credits
+    // Offer with S ahead on credits and no output locked
+    out_locked             = '0;
     perm                   = '1;
     nbr_left               = '1;
     nbr_right              = '1;
@@ -746,6 +824,81 @@ module tb_route;
     ra_valid[PORT_NORTH] = 1'b0;
     directed_cycle('0, 1'b0, "offer ends");
     $display("tb_route: held-choice sequence done, %0d errors", errors - earlier_errors);
+  endtask
+
+  // The same head leaves a locked S or W for the other output until it has waited FREEZE_WAIT
+  // cycles, and from then on keeps its output while legal
+  task automatic locked_choice_sequence();
+    int unsigned earlier_errors;
+    mask_t       south;
+    mask_t       west;
+    earlier_errors = errors;
+    south          = port_bit(PORT_SOUTH);
+    west           = port_bit(PORT_WEST);
+    $display("tb_route: locked-output sequence at (2,1), north input, destination (0,0)");
+    @(posedge clk);
+    #1;
+    ra_valid               = '0;
+    grant                  = '0;
+    tie                    = '0;
+    perm                   = '1;
+    nbr_left               = '1;
+    nbr_right              = '1;
+    out_locked             = '0;
+    credit_cnt             = '0;
+    credit_cnt[PORT_SOUTH] = CREDIT_W'(FIFO_DEPTH);
+    credit_cnt[PORT_WEST]  = CREDIT_W'(1);
+    ra_valid[PORT_NORTH]   = 1'b1;
+    directed_cycle(south, 1'b0, "first offer");
+
+    // Leave S once another worm locks it, and take the unlocked W despite fewer credits
+    out_locked = south;
+    directed_cycle(west, 1'b0, "S locked");
+
+    // Back to S when W is locked and S is free
+    out_locked = west;
+    directed_cycle(south, 1'b0, "W locked, S free");
+
+    // With both locked the choice follows the credits
+    out_locked = south | west;
+    directed_cycle(south, 1'b0, "both locked, S ahead");
+    for (int unsigned round = 0; round < FREEZE_WAIT - 4; round++) begin
+      credit_cnt[PORT_SOUTH] = (round % 2 == 0) ? '0 : CREDIT_W'(FIFO_DEPTH);
+      credit_cnt[PORT_WEST]  = (round % 2 == 0) ? CREDIT_W'(FIFO_DEPTH) : '0;
+      directed_cycle((round % 2 == 0) ? west : south, 1'b0, "both locked, credits swap");
+    end
+
+    // Frozen after FREEZE_WAIT waiting cycles: keep the locked output against credits and locks
+    credit_cnt[PORT_SOUTH] = (expected[PORT_NORTH] == south) ? '0 : CREDIT_W'(FIFO_DEPTH);
+    credit_cnt[PORT_WEST]  = (expected[PORT_NORTH] == south) ? CREDIT_W'(FIFO_DEPTH) : '0;
+    if (expected[PORT_NORTH] == south) begin
+      directed_cycle(south, 1'b0, "frozen, S kept");
+      out_locked = south;
+      directed_cycle(south, 1'b0, "frozen, S kept while locked and W free");
+
+      // Leave it only when it turns illegal
+      nbr_right[PORT_SOUTH] = 1'b0;
+      directed_cycle(west, 1'b0, "frozen, Rsw falls");
+    end else begin
+      directed_cycle(west, 1'b0, "frozen, W kept");
+      out_locked = west;
+      directed_cycle(west, 1'b0, "frozen, W kept while locked and S free");
+      perm[TURN_SW] = 1'b0;
+      directed_cycle(south, 1'b0, "frozen, own SW falls");
+    end
+    directed_cycle(expected[PORT_NORTH], 1'b1, "grant");
+
+    // A new head is not frozen
+    perm                   = '1;
+    nbr_right              = '1;
+    out_locked             = south;
+    credit_cnt[PORT_SOUTH] = CREDIT_W'(FIFO_DEPTH);
+    credit_cnt[PORT_WEST]  = '0;
+    directed_cycle(west, 1'b0, "after the grant, S locked");
+    ra_valid[PORT_NORTH] = 1'b0;
+    out_locked           = '0;
+    directed_cycle('0, 1'b0, "offer ends");
+    $display("tb_route: locked-output sequence done, %0d errors", errors - earlier_errors);
   endtask
 
   // Random routes, permissions, credits, ties and grants
@@ -799,6 +952,7 @@ module tb_route;
       end
 
       randomize_credits();
+      randomize_locks(1'b1);
       wr_dst = coord_of($urandom_range(TILES - 1, 0));
 
       // Check, then grant some requests as the allocator would
@@ -885,6 +1039,7 @@ module tb_route;
     nbr_left   = '0;
     nbr_right  = '0;
     credit_cnt = '0;
+    out_locked = '0;
     wr_dst     = '0;
     records    = '0;
     turn_mask  = '0;
@@ -896,6 +1051,7 @@ module tb_route;
       held_port[port]     = 0;
       dropped_valid[port] = 1'b0;
       dropped_port[port]  = 0;
+      waited[port]        = 0;
       expected[port]      = '0;
       loaded[port]        = 1'b0;
       entry[port]         = '0;
@@ -912,6 +1068,7 @@ module tb_route;
     end else begin
       sweep_connectivity();
       held_choice_sequence();
+      locked_choice_sequence();
     end
     if ($test$plusargs("EMPTY")) begin
       offer_empty();
@@ -926,6 +1083,10 @@ module tb_route;
     $display(
         "tb_route: held against credit %0d, replaced on own permission %0d, on neighbor bit %0d, dropped %0d",
         cov_hold_against_credit, cov_replace_own, cov_replace_neighbor, cov_drop);
+    $display(
+        "tb_route: unlocked over more credits %0d, locked output left %0d, locked output kept when frozen %0d",
+        cov_unlocked_first, cov_leave_locked, cov_frozen_locked);
+    $display("tb_route: stored routes with a next-node turn %0d", cov_next_turn);
     if (region_mode) begin
       $display("tb_route: forced ports taken %0d, %0d against a denied turn", cov_forced,
                cov_forced_turn);
@@ -933,7 +1094,8 @@ module tb_route;
     if (!$test$plusargs("EMPTY")) begin
       if (cov_credit == 0 || cov_tie_high == 0 || cov_tie_low == 0 || cov_hold_against_credit == 0 ||
           cov_replace_own == 0 || cov_replace_neighbor == 0 || cov_drop == 0 || cov_grant == 0 ||
-          (region_mode && cov_forced == 0)) begin
+          cov_unlocked_first == 0 || cov_leave_locked == 0 || cov_frozen_locked == 0 ||
+          cov_next_turn == 0 || (region_mode && cov_forced == 0)) begin
         errors++;
         $display("FAIL a selection rule was never exercised");
       end
