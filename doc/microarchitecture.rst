@@ -160,18 +160,11 @@ bk_alloc
   congested outputs, and the default build carries about 0.10 flits per node
   per cycle at saturation instead of 0.16.
 
-  Starvation bounds, for an input that requests one output in every cycle:
-
-  * a mesh input is granted within four grants of that output to other
-    inputs;
-  * the local input waits at most 32 cycles with an effective request and no
-    grant, after which it is granted within four more grants of that output
-    to other inputs, so within 36 grants of that output to other inputs in
-    all.
-
-  The count restarts when the route drops its choice for another output, and
-  a request for the head behind a tail counts only in cycles where that tail
-  pops. Cycles in which the output is held by another worm are not counted.
+  The grant bounds of the interface specification (section "Ordering where
+  requests meet") are asserted per input (``a_grant_bound``). The assertion
+  counts the cycles with an effective request and no grant, each of which is a
+  grant of the requested output to another input, and restarts the count on a
+  grant or when the route picks another output.
 
 bk_xbar_out
   For each output the owner is the locked input in ``lock_i``. ST happens when

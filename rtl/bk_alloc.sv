@@ -23,8 +23,9 @@ module bk_alloc
   localparam int unsigned LOCAL_WAIT = 32;
   localparam int unsigned WAIT_W = $clog2(LOCAL_WAIT + 1);
 
-  // Grants of one output to other inputs that a waiting local request can see
-  localparam int unsigned LOCAL_BOUND = LOCAL_WAIT + NUM_PORTS - 1;
+  // Grants of one output to other inputs that a waiting request can see
+  localparam int unsigned MESH_BOUND = NUM_PORTS - 1;
+  localparam int unsigned LOCAL_BOUND = LOCAL_WAIT + MESH_BOUND;
   localparam int unsigned LOSS_W = $clog2(LOCAL_BOUND + 2);
 
   // Matrices ending in _col and the pointer masks are [out][in], the rest [in][out]
@@ -221,47 +222,54 @@ module bk_alloc
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(LOCAL_WAIT))
   else $error("bk_alloc: local wait count %0d above %0d", $sampled(wait_q), LOCAL_WAIT);
 
-  // Track the local input's losses on its current choice, which restart on a grant or a new choice
-  port_set_t              local_choice_q;
-  logic      [LOSS_W-1:0] local_losses;
-  logic      [LOSS_W-1:0] local_losses_d;
-  logic      [LOSS_W-1:0] local_losses_q;
+  // Bound of the ordering table: grants of the requested output to other inputs before the grant
+  for (genvar in = 0; in < NUM_PORTS; in++) begin : g_bound
+    localparam int unsigned BOUND = (in == LOCAL) ? LOCAL_BOUND : MESH_BOUND;
 
-  assign local_losses = (req_i[LOCAL] == local_choice_q) ? local_losses_q : '0;
+    port_set_t              choice_q;
+    logic                   effective;
+    logic      [LOSS_W-1:0] losses;
+    logic      [LOSS_W-1:0] losses_d;
+    logic      [LOSS_W-1:0] losses_q;
 
-  always_comb begin
-    local_losses_d = local_losses;
-    if (grant_o[LOCAL]) begin
-      local_losses_d = '0;
-    end else if (local_request && local_losses != LOSS_W'(LOCAL_BOUND + 1)) begin
-      local_losses_d = local_losses + LOSS_W'(1);
+    // Count the cycles with an effective request and no grant, since the grant or the last new choice
+    assign effective = in_ready[in] && ((req_i[in] & out_free) != '0);
+    assign losses    = (req_i[in] == choice_q) ? losses_q : '0;
+
+    always_comb begin
+      losses_d = losses;
+      if (grant_o[in]) begin
+        losses_d = '0;
+      end else if (effective && losses != LOSS_W'(BOUND + 1)) begin
+        losses_d = losses + LOSS_W'(1);
+      end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      local_choice_q <= '0;
-      local_losses_q <= '0;
-    end else begin
-      local_choice_q <= req_i[LOCAL];
-      local_losses_q <= local_losses_d;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        choice_q <= '0;
+        losses_q <= '0;
+      end else begin
+        choice_q <= req_i[in];
+        losses_q <= losses_d;
+      end
     end
-  end
 
-  // A local request is granted by the time other inputs took that output LOCAL_BOUND times
-  a_local_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    local_request && local_losses >= LOSS_W'(LOCAL_BOUND) |-> grant_o[LOCAL])
-  else
-    $error(
-        "bk_alloc: local request for output %b lost %0d grants, bound %0d",
-        $sampled(
-            req_i[LOCAL]
-        ),
-        $sampled(
-            local_losses
-        ) + 1,
-        LOCAL_BOUND
-    );
+    a_grant_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      effective && losses >= LOSS_W'(BOUND) |-> grant_o[in])
+    else
+      $error(
+          "bk_alloc: input %0d lost output %b to other inputs %0d times, bound %0d",
+          in,
+          $sampled(
+              req_i[in]
+          ),
+          $sampled(
+              losses
+          ) + 1,
+          BOUND
+      );
+  end
 
 endmodule
