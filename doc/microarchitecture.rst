@@ -128,7 +128,9 @@ bk_route
   ``FREEZE_WAIT`` (8) on the head is frozen: the choice is kept while legal
   whatever ``out_locked_i`` shows. The choice is dropped when ``ra_valid_i``
   falls, and replaced in the same cycle when it becomes illegal, or locked
-  before the head is frozen. ``req_o`` is one-hot or zero. ``out_locked_i``
+  before the head is frozen. ``grant_i`` is registered and clears the choice
+  and the wait count in the next cycle, which keeps it off the RA path.
+  ``req_o`` is one-hot or zero. ``out_locked_i``
   is also high for an output held by the input's own worm, so a head behind
   a tail leaves that output for an unlocked one if it has one.
   ``wr_route_o.next_turn`` names the restricted turns that the head could

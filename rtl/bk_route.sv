@@ -74,6 +74,9 @@ module bk_route
   logic   [     NUM_PORTS-1:0][NUM_PORTS-1:0] beats;
   logic   [     NUM_PORTS-1:0]                pick;
   logic   [     NUM_PORTS-1:0]                out_free;
+  logic                                       granted_q;
+  logic   [     NUM_PORTS-1:0]                held;
+  logic   [        WAIT_W-1:0]                waited;
   logic                                       frozen;
   logic                                       held_blocked;
   logic                                       keep;
@@ -396,32 +399,37 @@ module bk_route
     end
   end
 
+  // Forget the choice and the wait of a head granted in the previous cycle. The grant is
+  // registered before use, which keeps it off the selection and the wait counter.
+  assign held         = granted_q ? '0 : choice_q;
+  assign waited       = granted_q ? '0 : wait_q;
+
   // Leave a held output that another worm has locked, unless the head is frozen
-  assign frozen       = (wait_q == WAIT_W'(FREEZE_WAIT));
-  assign held_blocked = !frozen && ((choice_q & out_locked_i) != '0);
+  assign frozen       = (waited == WAIT_W'(FREEZE_WAIT));
+  assign held_blocked = !frozen && ((held & out_locked_i) != '0);
 
   // Hold the choice until grant, and drop it once it turns illegal or blocked
-  assign keep         = ra_valid_i && !held_blocked && |(choice_q & legal);
-  assign req_o        = keep ? choice_q : (ra_valid_i ? pick : '0);
-  assign choice_d     = grant_i ? '0 : req_o;
+  assign keep         = ra_valid_i && !held_blocked && |(held & legal);
+  assign req_o        = keep ? held : (ra_valid_i ? pick : '0);
+  assign choice_d     = req_o;
 
   // Count the cycles the offered head has waited
   always_comb begin
-    wait_d = wait_q;
-    if (!ra_valid_i || grant_i) begin
-      wait_d = '0;
-    end else if (!frozen) begin
-      wait_d = wait_q + WAIT_W'(1);
+    wait_d = '0;
+    if (ra_valid_i) begin
+      wait_d = frozen ? waited : waited + WAIT_W'(1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      choice_q <= '0;
-      wait_q   <= '0;
+      choice_q  <= '0;
+      wait_q    <= '0;
+      granted_q <= 1'b0;
     end else begin
-      choice_q <= choice_d;
-      wait_q   <= wait_d;
+      choice_q  <= choice_d;
+      wait_q    <= wait_d;
+      granted_q <= grant_i;
     end
   end
 
@@ -478,10 +486,19 @@ module bk_route
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= WAIT_W'(FREEZE_WAIT))
   else $error("bk_route: wait count %0d above %0d", $sampled(wait_q), FREEZE_WAIT);
 
+  // A head's wait starts at zero, also right behind a granted head
+  a_wait_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      grant_i
+  ) || !$past(
+      ra_valid_i
+  ) |-> (waited == '0))
+  else $error("bk_route: new head starts with wait count %0d", $sampled(waited));
+
   a_keep_unblocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ra_valid_i && |(choice_q & legal) && ((choice_q & out_locked_i) == '0) |-> (req_o == choice_q))
-  else $error("bk_route: left held output %b, which is legal and unlocked", choice_q);
+    ra_valid_i && |(held & legal) && ((held & out_locked_i) == '0) |-> (req_o == held))
+  else $error("bk_route: left held output %b, which is legal and unlocked", held);
 
   // A frozen head changes its output only when that output turns illegal
   a_frozen_keeps :
