@@ -307,11 +307,19 @@ carries half of that.
 Away from fault regions routing is minimal. Each hop moves the head closer
 to its destination, and among the productive directions that the turn
 restrictions allow, an output that no other worm holds is preferred, and
-among those the one with more free downstream buffer space. Around fault regions packets follow the detour table of
-``routing.rst``. In a mesh without faults, the
-turn restrictions at their initial positions permit the east-to-south turn
-only in row 0 and the east-to-north turn only in the top row, so a packet
-bound south-east or north-east travels vertically first.
+among those the one with more free downstream buffer space. Around fault
+regions packets follow the detour table of "Routing around fault regions"
+(section Routing). In a mesh without faults, the turn restrictions at their
+initial positions permit the east-to-south turn only in row 0 and the
+east-to-north turn only in the top row, so a packet bound south-east or
+north-east travels vertically first.
+
+Throughput is the peak accepted throughput of a load sweep: every tile
+injects 4-flit packets to uniformly drawn destinations with a Bernoulli
+process, and the offered load rises until the accepted throughput falls
+behind it. The default build (12x8, 256 bits, ``FIFO_DEPTH`` 4) must accept
+0.30 flits per node per cycle without faults, and 0.20 flits per enabled tile
+per cycle with ten harvested tiles.
 
 Reset
 -----

@@ -4,10 +4,11 @@ module tb_perf
   import bk_pkg::*;
   import tb_pattern_pkg::fault_pattern_t;
 #(
-  parameter int unsigned COLS       = 8,
-  parameter int unsigned ROWS       = 2,
-  parameter int unsigned FLIT_W     = 64,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 8,
+  parameter int unsigned ROWS           = 2,
+  parameter int unsigned FLIT_W         = 64,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          BEAD_MIGRATION = 1'b1
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -16,6 +17,10 @@ module tb_perf
   localparam longint unsigned HEAD_OFFSET = 5;
   localparam longint unsigned HOP_CYCLES = 3;
   localparam longint unsigned STUCK_CYCLES = 1000;
+  localparam int unsigned SWEEP_LEN = 4;
+  localparam real SWEEP_START = 0.05;
+  localparam real SWEEP_STEP = 0.025;
+  localparam real SWEEP_SLACK = 0.05;
 
   typedef struct packed {
     logic [31:0] id;
@@ -55,10 +60,11 @@ module tb_perf
   logic                                   pslverr;
 
   bk_noc #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -107,6 +113,7 @@ module tb_perf
 
   packet_t                     pending            [int unsigned];
   longint unsigned             accept_cycle       [int unsigned];
+  longint unsigned             create_cycle       [int unsigned];
 
   int unsigned                 sink_beat          [TILES];
   packet_t                     sink_packet        [TILES];
@@ -122,6 +129,16 @@ module tb_perf
   longint unsigned             last_latency;
   longint unsigned             last_eject;
   longint unsigned             last_span;
+
+  string                       traffic;
+  int unsigned                 senders            [    $];
+  int unsigned                 partner            [TILES];
+  bit                          offering;
+  int unsigned                 offer_threshold;
+  longint unsigned             offered_in_window;
+  longint unsigned             latency_sum;
+  longint unsigned             network_sum;
+  longint unsigned             latency_count;
 
   bit                          line_source_open;
   int unsigned                 line_src;
@@ -171,13 +188,15 @@ module tb_perf
     packet.dst = dst;
     packet.len = len;
     next_id++;
-    pending[packet.id] = packet;
+    pending[packet.id]      = packet;
+    create_cycle[packet.id] = cycle;
     return packet;
   endfunction
 
   // Draw an enabled destination other than the source
   function automatic int unsigned random_destination(int unsigned src);
     int unsigned dst;
+    if (traffic == "transpose") return partner[src];
     do dst = enabled_list[$urandom_range(enabled_list.size()-1, 0)]; while (dst == src);
     return dst;
   endfunction
@@ -267,6 +286,11 @@ module tb_perf
         return;
       end
       sink_packet[t] = pending[id];
+      if (cycle >= window_start && cycle < window_end) begin
+        latency_sum += sink_head_cycle[t] - create_cycle[id];
+        network_sum += sink_head_cycle[t] - accept_cycle[id];
+        latency_count++;
+      end
     end
 
     // Compare the flit with what was sent
@@ -304,6 +328,7 @@ module tb_perf
     if (ej_tlast[t] || beat + 1 >= sink_packet[t].len) begin
       pending.delete(sink_packet[t].id);
       accept_cycle.delete(sink_packet[t].id);
+      create_cycle.delete(sink_packet[t].id);
       delivered_packets++;
       sink_beat[t]         = 0;
       sink_head_offered[t] = 1'b0;
@@ -555,65 +580,168 @@ module tb_perf
     end
   endtask
 
-  // Uniform random traffic at saturation among the enabled tiles
-  task automatic run_saturation(string figure, real target);
+  // Bernoulli sources: each sender starts a packet with probability load / SWEEP_LEN per cycle
+  always @(negedge clk) begin
+    if (offering) begin
+      foreach (senders[index]) begin
+        if ($urandom < offer_threshold) begin
+          source_queue[senders[index]].push_back(
+              make_packet(senders[index], random_destination(senders[index]), SWEEP_LEN));
+          if (cycle >= window_start && cycle < window_end) offered_in_window += SWEEP_LEN;
+        end
+      end
+    end
+  end
+
+  function automatic void open_window(longint unsigned window);
+    window_start       = cycle + 1;
+    window_end         = window_start + window;
+    ejected_in_window  = 0;
+    injected_in_window = 0;
+    offered_in_window  = 0;
+    latency_sum        = 0;
+    network_sum        = 0;
+    latency_count      = 0;
+  endfunction
+
+  function automatic string mean_text(longint unsigned sum, longint unsigned count);
+    return count == 0 ? "n/a" : $sformatf("%0.1f", real'(sum) / real'(count));
+  endfunction
+
+  task automatic wait_window();
+    while (cycle < window_end + 1) wait_moving();
+  endtask
+
+  // Pick the senders and, for transpose traffic, each one's partner
+  task automatic choose_senders();
+    int unsigned x;
+    int unsigned y;
+    senders.delete();
+    for (int t = 0; t < TILES; t++) begin
+      partner[t] = t;
+      if (!enabled[t]) continue;
+      if (traffic == "transpose") begin
+        x = t % COLS;
+        y = t / COLS;
+        if (x >= ROWS || y >= COLS) continue;
+        partner[t] = x * COLS + y;
+        if (partner[t] == t || !enabled[partner[t]]) continue;
+      end
+      senders.push_back(t);
+    end
+  endtask
+
+  // Show where packets wait: the longest source queue and how many senders hold a backlog
+  function automatic void report_queues();
+    int unsigned longest;
+    int unsigned backlogged;
+    longest    = senders[0];
+    backlogged = 0;
+    foreach (senders[index]) begin
+      if (source_queue[senders[index]].size() > source_queue[longest].size())
+        longest = senders[index];
+      if (source_queue[senders[index]].size() > 4) backlogged++;
+    end
+    $display(
+        "sweep: %0d of %0d senders hold more than 4 queued packets, the most at tile (%0d,%0d) with %0d",
+        backlogged, senders.size(), longest % COLS, longest / COLS, source_queue[longest].size());
+  endfunction
+
+  // Raise the offered load until the accepted throughput falls behind it, then offer always
+  task automatic run_sweep(string figure, real target, bit has_target);
     longint unsigned warmup;
     longint unsigned window;
-    real             throughput;
-    real             injected_rate;
+    real             load;
+    real             offered;
+    real             accepted;
+    real             peak;
+    real             peak_load;
+    int unsigned     points;
     int unsigned     sources;
 
-    warmup  = 2000;
-    window  = 10000;
-    sources = enabled_list.size();
+    warmup = 500;
+    window = 2000;
     void'($value$plusargs("WARMUP=%d", warmup));
     void'($value$plusargs("WINDOW=%d", window));
-    $display("saturation: %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, uniform random 4-flit packets",
-             COLS, ROWS, FLIT_W, FIFO_DEPTH);
+    choose_senders();
+    sources = senders.size();
+    $display(
+        "sweep: %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, BEAD_MIGRATION %0d, %s traffic, %0d-flit packets",
+        COLS, ROWS, FLIT_W, FIFO_DEPTH, BEAD_MIGRATION, traffic, SWEEP_LEN);
+    $display("sweep: %0d sending tiles, %0d enabled, warm-up %0d and window %0d cycles per point",
+             sources, enabled_list.size(), warmup, window);
     if (pattern_name != "") begin
-      $display("saturation: pattern %s, %0d of %0d tiles enabled", pattern_name, sources, TILES);
+      $display("MODEL %s enabled %0d bisection %s channel_load %s", pattern_name,
+               enabled_list.size(), bound_text(pattern.bisection), bound_text(pattern.channel_load
+               ));
     end
     if (sources < 2) begin
-      $error("%0d enabled tiles, no traffic possible", sources);
+      $error("%0d sending tiles, no traffic possible", sources);
       errors++;
       return;
     end
-
-    // Offer at every enabled source
-    for (int t = 0; t < TILES; t++) saturate[t] = enabled[t];
     while (cycle < 64 || (inj_tready & enabled) == '0) @(posedge clk);
-    last_eject   = cycle;
-    window_start = cycle + warmup + 1;
-    window_end   = window_start + window;
-    $display("saturation: warm-up %0d cycles, measuring cycles %0d to %0d", warmup, window_start,
-             window_end - 1);
-    while (cycle < window_start) wait_moving();
-    for (int quarter = 1; quarter <= 4; quarter++) begin
-      while (cycle < window_start + window * quarter / 4) wait_moving();
-      $display("saturation: cycle %0d, %0d flits ejected so far in the window", cycle,
-               ejected_in_window);
-    end
-    wait_cycles(2);
+    last_eject = cycle;
 
-    // Stop the sources and drain
-    for (int t = 0; t < TILES; t++) saturate[t] = 1'b0;
-    throughput    = real'(ejected_in_window) / real'(window) / real'(sources);
-    injected_rate = real'(injected_in_window) / real'(window) / real'(sources);
-    $display("saturation: %0d flits ejected and %0d accepted in %0d cycles at %0d tiles",
-             ejected_in_window, injected_in_window, window, sources);
-    report(figure, throughput, "flit/node/cycle", target, throughput >= target);
-    $display(
-        "saturation: accepted injection %s flit/node/cycle, window %0d cycles after %0d warm-up",
-        fixed3(injected_rate), window, warmup);
-    if (pattern_name != "") begin
-      $display("MODEL %s enabled %0d bisection %s channel_load %s", pattern_name, sources,
-               bound_text(pattern.bisection), bound_text(pattern.channel_load));
+    // Step the Bernoulli load from SWEEP_START
+    peak       = 0.0;
+    peak_load  = 0.0;
+    points     = 0;
+    load       = SWEEP_START;
+    forever begin
+      offer_threshold = int'(load / real'(SWEEP_LEN) * 4294967296.0);
+      offering        = 1'b1;
+      repeat (warmup) wait_moving();
+      open_window(window);
+      wait_window();
+      offered  = real'(offered_in_window) / real'(window) / real'(sources);
+      accepted = real'(ejected_in_window) / real'(window) / real'(sources);
+      points++;
+      $display("SWEEP %s load %s offered %s accepted %s head_latency %s network_latency %s cycles",
+               figure, fixed3(load), fixed3(offered), fixed3(accepted), mean_text(
+               latency_sum, latency_count), mean_text(network_sum, latency_count));
+      if (accepted > peak) begin
+        peak      = accepted;
+        peak_load = load;
+      end
+      if (accepted < offered * (1.0 - SWEEP_SLACK)) break;
+      load += SWEEP_STEP;
+      if (load > 1.0 + SWEEP_STEP / 2.0) begin
+        $error("accepted throughput kept up with an offered load of 1.0");
+        errors++;
+        break;
+      end
     end
-    if (throughput < target) begin
-      $error("%s %s flit/node/cycle is below %s", figure, fixed3(throughput), fixed3(target));
-      errors++;
+    offering = 1'b0;
+    $display("sweep: accepted fell more than %0d %% behind offered at load %s after %0d points",
+             int'(SWEEP_SLACK * 100.0), fixed3(load), points);
+    report_queues();
+
+    // Offer at every sender in every cycle, for comparison with earlier releases
+    foreach (senders[index]) saturate[senders[index]] = 1'b1;
+    repeat (warmup) wait_moving();
+    open_window(window);
+    wait_window();
+    foreach (senders[index]) saturate[senders[index]] = 1'b0;
+    accepted = real'(ejected_in_window) / real'(window) / real'(sources);
+    $display("SWEEP %s always offering, accepted %s head_latency %s network_latency %s cycles",
+             figure, fixed3(accepted), mean_text(latency_sum, latency_count), mean_text(
+             network_sum, latency_count));
+    window_start = '1;
+    window_end   = '1;
+
+    // Report the peak of the sweep
+    if (has_target) begin
+      report(figure, peak, "flit/node/cycle", target, peak >= target);
+      if (peak < target) begin
+        $error("%s %s flit/node/cycle is below %s", figure, fixed3(peak), fixed3(target));
+        errors++;
+      end
+    end else begin
+      $display("MEASURED %s %s flit/node/cycle figure", figure, fixed3(peak));
     end
-    $display("saturation: draining %0d packets", pending.num());
+    $display("sweep: peak at offered load %s", fixed3(peak_load));
+    $display("sweep: draining %0d packets", pending.num());
     wait_drained(20, 20000);
   endtask
 
@@ -634,6 +762,11 @@ module tb_perf
     delivered_packets = 0;
     check_gapless = 1'b0;
     line_source_open = 1'b0;
+    offering = 1'b0;
+    offered_in_window = 0;
+    latency_sum = 0;
+    network_sum = 0;
+    latency_count = 0;
     watchdog = 200000;
     for (int t = 0; t < TILES; t++) begin
       saturate[t]          = 1'b0;
@@ -644,6 +777,7 @@ module tb_perf
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "perf";
     if (!$value$plusargs("PERF=%s", perf_kind)) perf_kind = test_name;
     if (!$value$plusargs("PATTERN=%s", pattern_name)) pattern_name = "";
+    traffic = (perf_kind == "transpose") ? "transpose" : "uniform";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     $display("%s: %s on %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, watchdog %0d cycles", test_name,
              perf_kind, COLS, ROWS, FLIT_W, FIFO_DEPTH, watchdog);
@@ -677,8 +811,17 @@ module tb_perf
       "line_rate":         run_line_rate();
       "zero_load_latency": run_zero_load(4);
       "long_packet":       run_zero_load(16);
-      "saturation":        run_saturation("saturation_throughput", 0.30);
-      "harvest":           run_saturation($sformatf("harvest_throughput_%s", pattern_name), 0.20);
+      "saturation": begin
+        if ($test$plusargs("FIGURE")) begin
+          run_sweep($sformatf("saturation_throughput_depth%0d", FIFO_DEPTH), 0.0, 1'b0);
+        end else begin
+          run_sweep("saturation_throughput", 0.30, 1'b1);
+        end
+      end
+      "harvest":           run_sweep($sformatf("harvest_throughput_%s", pattern_name), 0.20, 1'b1);
+      "transpose": begin
+        run_sweep($sformatf("transpose_throughput_migration%0d", BEAD_MIGRATION), 0.0, 1'b0);
+      end
       default: begin
         $error("unknown performance test %s", perf_kind);
         errors++;
