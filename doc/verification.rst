@@ -93,8 +93,15 @@ seed is derived from its name, so no seed is stored.
    * - ``route_4x4``, ``route_12x8``
      - unit
      - ``bk_route`` against the model: candidates and LBDR dependences for
-       every node, input and destination, connectivity, the credit selection,
-       the tie rule and the held choice
+       every node, input and destination, the next-node turns, connectivity,
+       the selection (unlocked outputs, then credits, then the tie rule), the
+       held choice, leaving a locked output and the frozen choice
+   * - ``alloc_bound``
+     - unit
+     - ``bk_alloc`` under heavy contention for one output, with stalled tail
+       pops and heads behind tails: work conservation, and the grant bounds
+       of the ordering table counted in the testbench. Every mesh input must
+       reach the bound of four and the local input must wait past its yield.
    * - ``region_4x4``, ``region_5x5``, ``region_12x8``
      - unit
      - A grid of ``bk_region`` driven through the phases like the root, on
