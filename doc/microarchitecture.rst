@@ -118,27 +118,26 @@ bk_route
   candidate makes (``perm_i``, unless forced) and by the neighbor LBDR bits
   (``nbr_left_i``, ``nbr_right_i``). Among the remaining legal outputs an
   output whose ``out_locked_i`` bit is low beats one whose bit is high, then
-  the larger ``credit_cnt_i`` wins. Among outputs ranked equal, ``tie_i``
-  high picks the lowest port index and ``tie_i`` low the highest. The ranking
-  uses only registered inputs, so it is formed in parallel with the legal
-  set and adds no gate level after it. The choice is kept in a register
-  while ``ra_valid_i`` stays high, the choice stays legal, its
-  ``out_locked_i`` bit is low and no ``grant_i`` has come. A wait counter
-  counts the cycles with ``ra_valid_i`` high and no grant, and from
-  ``FREEZE_WAIT`` (8) on the head is frozen: the choice is kept while legal
-  whatever ``out_locked_i`` shows. The choice is dropped when ``ra_valid_i``
-  falls, and replaced in the same cycle when it becomes illegal, or locked
-  before the head is frozen. ``grant_i`` is registered and clears the choice
-  and the wait count in the next cycle, which keeps it off the RA path.
-  ``req_o`` is one-hot or zero. ``out_locked_i``
-  is also high for an output held by the input's own worm, so a head behind
-  a tail leaves that output for an unlocked one if it has one.
-  ``wr_route_o.next_turn`` names the restricted turns that the head could
-  take at the neighbor behind its candidates: ES and EN behind east (toward
-  a destination south or north), SW behind south and NW behind north (toward
-  a destination west). Assertions: request one-hot, legal and idle without
-  an offer, an offered head with an empty legal set, a legal unlocked choice
-  kept, and a frozen head that leaves a legal output.
+  the larger ``credit_cnt_i`` wins. Among outputs ranked equal, ``tie_i`` high
+  picks the lowest port index and ``tie_i`` low the highest. The ranking uses
+  only registered inputs and is formed in parallel with the legal set. The
+  choice is kept in a register while ``ra_valid_i`` stays high, the choice
+  stays legal, its ``out_locked_i`` bit is low and no ``grant_i`` has come. A
+  wait counter counts the cycles with ``ra_valid_i`` high and no grant, and
+  from ``FREEZE_WAIT`` (8) on the head is frozen: the choice is kept while
+  legal whatever ``out_locked_i`` shows. The choice is dropped when
+  ``ra_valid_i`` falls, and replaced in the same cycle when it becomes
+  illegal, or locked before the head is frozen. ``grant_i`` is registered and
+  clears the choice and the wait count in the next cycle, which keeps it off
+  the RA path. ``req_o`` is one-hot or zero. ``out_locked_i`` is also high for
+  an output held by the input's own worm, so a head behind a tail leaves that
+  output for an unlocked one if it has one. ``wr_route_o.next_turn`` names the
+  restricted turns that the head could take at the neighbor behind its
+  candidates: ES and EN behind east (toward a destination south or north), SW
+  behind south and NW behind north (toward a destination west). Assertions:
+  request one-hot, legal and idle without an offer, an offered head with an
+  empty legal set, a legal unlocked choice kept, and a frozen head that leaves
+  a legal output.
 
 bk_alloc
   One round-robin arbiter per output over the inputs that request it. An
@@ -158,9 +157,10 @@ bk_alloc
   urgent and takes part in the round robin like a mesh input until it is
   granted. Because an output with an effective request is never left idle,
   every counted cycle is a grant of the requested output to another input.
-  Without the yield, tiles that always offer traffic keep adding worms to
-  congested outputs, and the default build carries about 0.10 flits per node
-  per cycle at saturation instead of 0.16.
+  Without the yield, tiles keep adding worms to congested outputs. In a trial
+  with the yield removed, ``perf_saturation`` (``make test``) measured a
+  sweep peak of 0.175 instead of 0.195 flits per node per cycle, and 0.105
+  instead of 0.166 with every tile always offering.
 
   The grant bounds of the interface specification (section "Ordering where
   requests meet") are asserted per input (``a_grant_bound``). The assertion
