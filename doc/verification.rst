@@ -124,8 +124,9 @@ seed is derived from its name, so no seed is stored.
      - Uniform random traffic on the fixed harvest patterns
    * - ``perf_harvest_0`` to ``perf_harvest_7``
      - 12x8 at 256 bits
-     - Throughput per enabled tile on the fixed harvest patterns against
-       0.20, with the model's enabled count and bounds beside each figure
+     - Peak accepted throughput per enabled tile of the load sweep on the
+       fixed harvest patterns against 0.20, with the model's enabled count and
+       bounds beside each figure
    * - ``tlast_stall``
      - 4x4
      - Length mismatches behind a full error channel
@@ -140,9 +141,13 @@ seed is derived from its name, so no seed is stored.
      - A 16-flit packet's body at one flit per cycle
    * - ``perf_saturation``
      - 12x8 at 256 bits
-     - Uniform random 4-flit packets with every source always offering,
-       2,000 cycles of warm-up and a 10,000-cycle window, against 0.30 flits
-       per node per cycle
+     - Peak accepted throughput of a Bernoulli load sweep of uniform random
+       4-flit packets, against 0.30 flits per node per cycle
+   * - ``perf_saturation_depth16``, ``perf_transpose``,
+       ``perf_transpose_static``
+     - 12x8 at depth 16, 8x8 with and without bead migration
+     - The same sweep at depth 16 and under transpose traffic, reported as
+       figures without a target
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
