@@ -813,7 +813,9 @@ module tb_perf
       "long_packet":       run_zero_load(16);
       "saturation": begin
         if ($test$plusargs("FIGURE")) begin
-          run_sweep($sformatf("saturation_throughput_depth%0d", FIFO_DEPTH), 0.0, 1'b0);
+          run_sweep($sformatf(
+                    "saturation_throughput_depth%0d_migration%0d", FIFO_DEPTH, BEAD_MIGRATION), 0.0,
+                    1'b0);
         end else begin
           run_sweep("saturation_throughput", 0.30, 1'b1);
         end
