@@ -143,11 +143,12 @@ seed is derived from its name, so no seed is stored.
      - 12x8 at 256 bits
      - Peak accepted throughput of a Bernoulli load sweep of uniform random
        4-flit packets, against 0.30 flits per node per cycle
-   * - ``perf_saturation_depth16``, ``perf_transpose``,
-       ``perf_transpose_static``
-     - 12x8 at depth 16, 8x8 with and without bead migration
-     - The same sweep at depth 16 and under transpose traffic, reported as
-       figures without a target
+   * - ``perf_saturation_depth16``, ``perf_saturation_static``,
+       ``perf_transpose``, ``perf_transpose_static``
+     - 12x8 at depth 16, 12x8 without bead migration, 8x8 with and without
+       bead migration
+     - The same sweep at depth 16, without bead migration and under
+       transpose traffic, reported as figures without a target
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
