@@ -6,6 +6,7 @@ import concurrent.futures
 import hashlib
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -217,6 +218,8 @@ def main(argv=None):
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
     parser.add_argument("--seed", type=int, help="override the seed of every selected test")
     parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--keep-cache", action="store_true",
+                        help="keep each test's compiled simulation (about 150 MB a test)")
     args = parser.parse_args(argv)
 
     try:
@@ -256,6 +259,9 @@ def main(argv=None):
     def job(test):
         outcome = run_test(test, build, tables.get(test.table_key), regions.get(test.size),
                            args.timeout)
+        # Drop the compiled simulation, because a full run would otherwise fill tens of GB
+        if not args.keep_cache:
+            shutil.rmtree(os.path.join(build, test.name, "cache"), ignore_errors=True)
         with lock:
             done[0] += 1
             result, reason, seconds, log_path = outcome
