@@ -196,7 +196,9 @@ bk_region
   through ``region_side_t``, which carries the relayed status of the far
   neighbor (for the distance-two rule), the bounding box of the faulty
   component, the sacrifice flood, ring data, and the probe and reply of the
-  extensions. A node whose component's box cuts the mesh (north and south
+  extensions. ``rside_o`` is a register. It is loaded with the exchange as the
+  node's state will be after the same edge, so a neighbor still sees each
+  change one cycle after it is made, and no logic follows the register. A node whose component's box cuts the mesh (north and south
   edges without west or east, or west and east without north or south) waits
   ``CUT_WAIT = 2*D + 3*COLS*ROWS`` cycles from its own start of
   ``PHASE_FORM``, holding ``quiet_o`` low, because no node can see when the

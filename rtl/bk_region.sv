@@ -114,7 +114,9 @@ module bk_region
   logic         [NUM_DIRS-1:0] cut_dir;
   logic                        pending;
   logic                        ring_change;
-  region_side_t [NUM_DIRS-1:0] ring_side;
+  region_side_t [NUM_DIRS-1:0] ring_next;
+  region_side_t [NUM_DIRS-1:0] rside_d;
+  region_side_t [NUM_DIRS-1:0] rside_q;
 
   function automatic int unsigned opposite(input int unsigned dir);
     return (dir + 2) % NUM_DIRS;
@@ -319,24 +321,36 @@ module bk_region
     .enabled_i     (status_o.enabled),
     .nbr_disabled_i(nbr_disabled),
     .rside_i       (rside_i),
-    .rside_o       (ring_side),
+    .rside_next_o  (ring_next),
     .rec_o         (rec_o),
     .mask_o        (mask_o),
     .change_o      (ring_change)
   );
 
-  // Drive the exchange from registers only
+  // Register the exchange with the values the state takes at this edge, so
+  // that every sideband bit leaves a register and a neighbor still sees each
+  // change one cycle after it is made
   always_comb begin
     for (int dir = 0; dir < NUM_DIRS; dir++) begin
-      rside_o[dir]           = ring_side[dir];
-      rside_o[dir].relay     = relay_q[opposite(dir)];
-      rside_o[dir].sacrifice = flood_q[dir];
-      if (disabled_q) begin
-        rside_o[dir].low  = box_q.low;
-        rside_o[dir].high = box_q.high;
+      rside_d[dir]           = ring_next[dir];
+      rside_d[dir].relay     = relay_d[opposite(dir)];
+      rside_d[dir].sacrifice = flood_d[dir];
+      if (disabled_d) begin
+        rside_d[dir].low  = box_d.low;
+        rside_d[dir].high = box_d.high;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rside_q <= '0;
+    end else begin
+      rside_q <= rside_d;
+    end
+  end
+
+  assign rside_o = rside_q;
 
   // Status and connectivity
   assign status_o = '{
@@ -359,6 +373,22 @@ module bk_region
   assign limit_o = '0;
   logic unused_retire;
   assign unused_retire = retire_i;
+
+  // The sideband shows this node's own formation state
+  for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_side_check
+    a_side_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rside_o[dir].relay == relay_q[opposite(
+        dir
+    )] && rside_o[dir].sacrifice == flood_q[dir] &&
+        (!disabled_q || (rside_o[dir].low == box_q.low && rside_o[dir].high == box_q.high)))
+    else
+      $error(
+          "bk_region: node (%0d,%0d) sideband toward %0d disagrees with its state",
+          coord_i.x,
+          coord_i.y,
+          dir
+      );
+  end
 
   // Status consistency
   a_enabled_not_faulty :

@@ -15,7 +15,7 @@ module bk_region_ring
   input  logic                              enabled_i,
   input  logic         [      NUM_DIRS-1:0] nbr_disabled_i,
   input  region_side_t [      NUM_DIRS-1:0] rside_i,
-  output region_side_t [      NUM_DIRS-1:0] rside_o,
+  output region_side_t [      NUM_DIRS-1:0] rside_next_o,
   output region_rec_t  [REGION_RECORDS-1:0] rec_o,
   output logic         [     NUM_TURNS-1:0] mask_o,
   output logic                              change_o
@@ -37,6 +37,8 @@ module bk_region_ring
 
   // Mask runs that one node starts or passes on, each to a stop row
   typedef logic [NUM_TURNS-1:0][COORD_W-1:0] stop_rows_t;
+
+  typedef region_side_t [NUM_DIRS-1:0] side_set_t;
 
   typedef struct packed {
     logic [NUM_TURNS-1:0] here;
@@ -276,6 +278,38 @@ module bk_region_ring
       endcase
     end
     return start;
+  endfunction
+
+  // Exchange toward each neighbor from one set of ring state
+  function automatic side_set_t side_of(
+      input logic side_valid, input coord_t side_low, input coord_t side_high,
+      input logic south_probe, input coord_t south_low, input coord_t south_high,
+      input logic south_reply, input logic [COORD_W-1:0] south_ref, input logic north_probe,
+      input coord_t north_low, input coord_t north_high, input logic north_reply,
+      input logic [COORD_W-1:0] north_ref, input logic [NUM_TURNS-1:0] up_run,
+      input stop_rows_t up_stop, input logic [NUM_TURNS-1:0] down_run, input stop_rows_t down_stop);
+    side_set_t sides;
+    sides = '0;
+    for (int dir = 0; dir < NUM_DIRS; dir++) begin
+      sides[dir].ring = side_valid;
+      sides[dir].low  = side_low;
+      sides[dir].high = side_high;
+    end
+    sides[SOUTH].probe     = south_probe;
+    sides[SOUTH].low       = south_low;
+    sides[SOUTH].high      = south_high;
+    sides[SOUTH].reply     = north_reply;
+    sides[SOUTH].ref_row   = north_ref;
+    sides[SOUTH].mask_run  = down_run;
+    sides[SOUTH].mask_stop = down_stop;
+    sides[NORTH].probe     = north_probe;
+    sides[NORTH].low       = north_low;
+    sides[NORTH].high      = north_high;
+    sides[NORTH].reply     = south_reply;
+    sides[NORTH].ref_row   = south_ref;
+    sides[NORTH].mask_run  = up_run;
+    sides[NORTH].mask_stop = up_stop;
+    return sides;
   endfunction
 
   // Neighbor rows and columns, one bit wider so the edges do not wrap
@@ -536,29 +570,29 @@ module bk_region_ring
                  || (mask_d != mask_q) || (up_run_d != up_run_q) || (up_stop_d != up_stop_q)
                  || (down_run_d != down_run_q) || (down_stop_d != down_stop_q);
 
-  // Drive the side region across and the probes and answers along the column
-  always_comb begin
-    rside_o = '0;
-    for (int dir = 0; dir < NUM_DIRS; dir++) begin
-      rside_o[dir].ring = role_q[ROLE_SIDE].valid;
-      rside_o[dir].low  = role_q[ROLE_SIDE].low;
-      rside_o[dir].high = role_q[ROLE_SIDE].high;
-    end
-    rside_o[SOUTH].probe     = south_probe_q;
-    rside_o[SOUTH].low       = south_low_q;
-    rside_o[SOUTH].high      = south_high_q;
-    rside_o[SOUTH].reply     = north_reply_q;
-    rside_o[SOUTH].ref_row   = north_ref_q;
-    rside_o[SOUTH].mask_run  = down_run_q;
-    rside_o[SOUTH].mask_stop = down_stop_q;
-    rside_o[NORTH].probe     = north_probe_q;
-    rside_o[NORTH].low       = north_low_q;
-    rside_o[NORTH].high      = north_high_q;
-    rside_o[NORTH].reply     = south_reply_q;
-    rside_o[NORTH].ref_row   = south_ref_q;
-    rside_o[NORTH].mask_run  = up_run_q;
-    rside_o[NORTH].mask_stop = up_stop_q;
-  end
+  // Drive the side region across and the probes and answers along the column.
+  // The owner registers the next value, so a change reaches the neighbor one
+  // cycle after it is made.
+  assign rside_next_o = side_of(
+      role_d[ROLE_SIDE].valid,
+      role_d[ROLE_SIDE].low,
+      role_d[ROLE_SIDE].high,
+      south_probe_d,
+      south_low_d,
+      south_high_d,
+      south_reply_d,
+      south_ref_d,
+      north_probe_d,
+      north_low_d,
+      north_high_d,
+      north_reply_d,
+      north_ref_d,
+      up_run_d,
+      up_stop_d,
+      down_run_d,
+      down_stop_d
+  );
+
 
   // Pack the roles into two slots. A side node is a corner of no region, the two
   // corners of one node are opposite, and an extension node is on no ring.
