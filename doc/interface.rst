@@ -347,17 +347,19 @@ before it, must not be offered again after it.
 
 During boot the block forms its fault regions from the tiles whose
 ``harvest_i`` or ``retire_req_i`` was high at the end of reset. The epoch
-register shows the phases in turn: boot, formation, classification,
-extension, map and resume. Formation disables further tiles by the rules of
-``routing.rst``. A disabled tile refuses its own packets with
+register shows the phases in turn: boot, then formation and cut once or twice,
+then classification, extension, map and resume. Formation disables further
+tiles by the rules of ``routing.rst``, and the cut phase gives up one side of
+a region that cuts the mesh in two. A disabled tile refuses its own packets with
 ``ERR_SRC_DISABLED``, every ingress refuses packets addressed to it with
 ``ERR_DST_DISABLED``, and the disabled map used for that check is in force
 from the end of boot. With ``D = (ROWS-1) + (COLS-1)`` and
 ``W = ceil(COLS*ROWS/32)`` the epoch register reads the run phase at most
-``2*D + 3*COLS*ROWS + W*(2*D + 3) + 20*(2*D + 4)`` cycles after ``rst_ni``
-rises (1,241 cycles at the default size), as soon as the root has sent the
-resume command. A mesh without faults boots in about
-``17*D + 44 + W*(2*D + 3)`` cycles (467 at the default size). The command
+``6*COLS*ROWS + 35*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
+(2,093 cycles at the default size), as soon as the root has sent the resume
+command. The bound allows two formation and cut pairs, each pass ending within
+four polls of ``2*D + 4`` cycles after its last change, and the pass bounds
+of the Region phases section of the microarchitecture document. The command
 then travels one router a cycle, so a tile's boot ends, its ingress opens and
 its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
@@ -435,7 +437,7 @@ Epoch phases (``EPOCH[3:0]``):
    * - 0
      - Boot (node state settling)
    * - 1
-     - Form (formation of fault regions)
+     - Form (formation rules and region boxes)
    * - 2
      - Class (region types and ring positions)
    * - 3
@@ -446,6 +448,8 @@ Epoch phases (``EPOCH[3:0]``):
      - Resume (the resume command crosses the tree)
    * - 6
      - Run (injection open)
+   * - 9
+     - Cut (partition of the mesh by a region from edge to edge)
 
 Values 7 and 8 belong to retirement, which is not built in this release.
 

@@ -198,12 +198,14 @@ bk_region
   component, the sacrifice flood, ring data, and the probe and reply of the
   extensions. ``rside_o`` is a register. It is loaded with the exchange as the
   node's state will be after the same edge, so a neighbor still sees each
-  change one cycle after it is made, and no logic follows the register. A node whose component's box cuts the mesh (north and south
-  edges without west or east, or west and east without north or south) waits
-  ``CUT_WAIT = 2*D + 3*COLS*ROWS`` cycles from its own start of
-  ``PHASE_FORM``, holding ``quiet_o`` low, because no node can see when the
-  boxes have stopped growing. It then floods the smaller side (fewer columns
-  or rows, the east or north side on a tie), which becomes sacrificed.
+  change one cycle after it is made, and no logic follows the register. In
+  ``PHASE_FORM`` only the two formation rules and the box growth run. In
+  ``PHASE_CUT`` only the partition floods run: a node whose component's box
+  cuts the mesh (north and south edges without west or east, or west and east
+  without north or south) floods the smaller side (fewer columns or rows, the
+  east or north side on a tie), and every node that a flood reaches becomes
+  sacrificed. A node that the rules disable after a cut is absorbed. No node
+  counts cycles to decide anything.
   ``rec_o`` holds the node's region records in any slot order. A node holds at
   most two, because a side node is the corner of no region, the two corners
   that one node can be are always opposite corners, and an extension node is
@@ -244,17 +246,27 @@ Region phases
 Fault regions are formed by every router together, in phases that the root
 sequences over the control tree. The root sends ``TREE_PHASE`` with the phase
 in ``arg``, and every ``bk_epoch`` holds the last phase it has seen on
-``phase_o``. The root then sends ``TREE_POLL`` commands. As a poll passes a
-router, ``bk_epoch`` pulses ``poll_o`` for one cycle and latches ``quiet_i``
-as the router's ``stable`` contribution to the up reduction until the next
-poll. ``bk_region`` drives ``quiet_o`` high when none of its region state has
-changed since the previous poll, and a poll clears that record. The root
-reads ``tree_up.stable`` once the reduction of a poll has come back (at least
-``2*D + 4`` cycles after sending it) and ends a phase after two consecutive
-polls that report every router quiet. Because the polls are spaced by more
-than the tree depth plus the one-cycle neighbor exchange, their sampling
-windows overlap at a common instant, so the fixed point is reached when both
-report quiet.
+``phase_o``. The root then sends ``TREE_POLL`` commands, ``2*D + 4`` cycles
+apart. As a poll passes a router, ``bk_epoch`` pulses ``poll_o`` for one cycle
+and latches ``quiet_i`` as the router's ``stable`` contribution to the up
+reduction until the next poll. ``bk_region`` drives ``quiet_o`` high when none
+of its region state has changed since the previous poll, and a poll clears
+that record. The root reads ``tree_up.stable`` just before it sends the next
+poll, and ends a pass after two consecutive polls that report every router
+quiet.
+
+Every change of a router is counted by the first poll that reaches it
+afterwards, so the polls of a pass see every change made in it. A router at
+depth ``d`` sees poll ``k`` at ``P(k) + d``. A quiet poll ``k`` therefore
+means that no router changed anything from ``P(k-1) + D`` to ``P(k) - 1``, a
+window of ``D + 4`` cycles common to all routers. The exchange between
+neighbors is registered at the sender but loaded with the sender's next
+state, so a router's view of its neighbors lags by one cycle, and by two for
+the relayed status of the far neighbor. Because nothing changes anywhere for
+more than those two cycles, the state in the window is a fixed point, and it
+stays one while the phase lasts. A pass whose last change falls ``L`` cycles
+after its phase command leaves the root ends within ``L + 4*(2*D + 4)``
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -262,9 +274,11 @@ report quiet.
    * - Phase
      - Work in ``bk_region``
    * - ``PHASE_FORM``
-     - Both formation rules of the reference paper's fault-model section,
-       the bounding box of each faulty component, and the partition rule,
-       iterated to a fixed point through the one-cycle neighbor exchange.
+     - Both formation rules of the reference paper's fault-model section and
+       the bounding box of each faulty component, iterated to a fixed point.
+   * - ``PHASE_CUT``
+     - The partition floods, from every region whose final box cuts the mesh,
+       each over the smaller side to the mesh edge.
    * - ``PHASE_CLASS``
      - Ring nodes learn their region's box and type, and their ring position.
    * - ``PHASE_EXTEND``
@@ -275,6 +289,52 @@ report quiet.
        every ingress. ``bk_region`` loads the initial bead positions.
    * - ``PHASE_RESUME``
      - The resume command opens every ingress.
+
+Formation alternates between ``PHASE_FORM`` and ``PHASE_CUT``. The root runs
+a ``PHASE_FORM`` pass and then a ``PHASE_CUT`` pass. When a poll of the cut
+pass reported a change, it runs the pair again, otherwise it goes on to
+``PHASE_CLASS``. A cut is decided on final boxes only, because the cut pass
+starts after the boxes have stopped growing. No router needs to know when
+that is.
+
+The pair runs at most twice. Every cutting region floods in the first cut
+pass, and each flood covers a whole side up to the mesh edge, which the next
+formation pass joins to the cutting region. Every node that a rule disables
+after a cut joins the component of a flooded side too, because a rule that
+could fire without the new nodes would have fired in the first pass. Every
+component that has changed thus touches three mesh edges and cuts nothing,
+and the unchanged ones did not cut before. Two cutting regions never flood
+toward each other, because each floods its smaller side, so the floods of one
+pass give the regions of the reference model's one-at-a-time order.
+
+The last change of a pass falls within these bounds after its phase
+command leaves the root. ``T`` is ``COLS*ROWS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Bound (cycles)
+     - Reason
+   * - ``PHASE_FORM``
+     - ``D + 3*T``
+     - The command reaches every router within ``D``, the rules then add a
+       node at least every second cycle until they stop, and a box crosses
+       its component one node a cycle.
+   * - ``PHASE_CUT``
+     - ``D + max(COLS, ROWS) + 1``
+     - A flood moves one node a cycle.
+   * - ``PHASE_CLASS``
+     - ``D + 3``
+     - A side node learns its region in one cycle and a corner from the side
+       node beside it in the next.
+   * - ``PHASE_EXTEND``
+     - ``D + 3*ROWS + 3``
+     - A probe walks down or up a column, the answer walks back, and the mask
+       runs walk the column once more.
+
+``tb_region`` fails a pass that takes more polls than its bound allows, and
+a formation that needs a third pair.
 
 Before the first phase a router reports its ``region_ready`` as ``stable``.
 From then on it reports the quiet bit latched at the last poll. The map is

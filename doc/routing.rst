@@ -33,10 +33,13 @@ A rectangle that touches the north and the south edge but neither the west
 nor the east edge cuts the mesh in two, and so does one that touches the west
 and the east edge but neither the north nor the south edge. The side with
 fewer tiles, disabled ones included (so fewer columns or rows), is then
-disabled (the east or the north side on a tie),
-those tiles are reported as sacrificed, and the rules run again. This repeats
-until no rectangle cuts the mesh, so every pair of enabled tiles stays
-connected.
+disabled (the east or the north side on a tie), those tiles are reported as
+sacrificed, and the rules run again. This repeats until no rectangle cuts the
+mesh, so every pair of enabled tiles stays connected. A cut is decided on the
+rectangle that the rules leave, never on a part of it, and a node that the
+rules disable after a cut is absorbed. The routers decide every cutting
+rectangle at once, in a cut phase that follows each formation phase, and one
+repeat is always enough (microarchitecture document, Region phases).
 
 A recompute starts from the previous disabled set plus the new faults, so the
 disabled set only grows until reset. Note that the rules can disable every

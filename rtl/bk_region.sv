@@ -30,25 +30,11 @@ module bk_region
   output bead_limit_t                       limit_o
 );
 
-  localparam int unsigned TILES = COLS * ROWS;
-  localparam int unsigned DEPTH = (COLS - 1) + (ROWS - 1);
-
   // Every router samples its fault at the first edge after reset, and the
   // neighbors' alive registers arrive one edge later, so ready_o says the boot
   // status of this node and its neighbors is in place for formation.
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-
-  // A partition is decided on the final box of its rectangle, but no node can
-  // see when the rules have stopped, so the cut waits a bound counted from
-  // the node's own start of PHASE_FORM. Entry skew is at most DEPTH, the
-  // rules add a node at least every second cycle until they stop, and a box
-  // then crosses its component in fewer than TILES cycles. A node disabled by
-  // a rule after RULES_DONE can only have been reached by a cut, so it counts
-  // as sacrificed.
-  localparam int unsigned RULES_DONE = DEPTH + 2 * TILES;
-  localparam int unsigned CUT_WAIT = RULES_DONE + DEPTH + TILES;
-  localparam int unsigned WAIT_W = $clog2(CUT_WAIT + 1);
 
   localparam logic [COORD_W-1:0] TOP_ROW = COORD_W'(ROWS - 1);
   localparam logic [COORD_W-1:0] EAST_COL = COORD_W'(COLS - 1);
@@ -76,8 +62,6 @@ module bk_region
   logic         [NUM_DIRS-1:0] relay_q;
   logic         [NUM_DIRS-1:0] flood_d;
   logic         [NUM_DIRS-1:0] flood_q;
-  logic         [  WAIT_W-1:0] wait_d;
-  logic         [  WAIT_W-1:0] wait_q;
   epoch_phase_e                phase_q;
   logic                        changed_d;
   logic                        changed_q;
@@ -92,9 +76,7 @@ module bk_region
   logic                        ready_q;
 
   logic                        forming;
-  logic                        form_start;
-  logic                        rules_done;
-  logic                        cut_ready;
+  logic                        cutting;
   logic         [NUM_DIRS-1:0] nbr_disabled;
   logic         [NUM_DIRS-1:0] far_disabled;
   logic         [NUM_DIRS-1:0] flood_in;
@@ -112,7 +94,6 @@ module bk_region
   logic                        west_smaller;
   logic                        south_smaller;
   logic         [NUM_DIRS-1:0] cut_dir;
-  logic                        pending;
   logic                        ring_change;
   region_side_t [NUM_DIRS-1:0] ring_next;
   region_side_t [NUM_DIRS-1:0] rside_d;
@@ -143,20 +124,10 @@ module bk_region
     return c;
   endfunction
 
-  // Track phase entries
-  assign forming    = phase_i == PHASE_FORM;
-  assign form_start = forming && phase_q != PHASE_FORM;
-  assign rules_done = 32'(wait_q) >= RULES_DONE;
-  assign cut_ready  = 32'(wait_q) == CUT_WAIT;
-
-  always_comb begin
-    wait_d = wait_q;
-    if (form_start) begin
-      wait_d = '0;
-    end else if (forming && !cut_ready) begin
-      wait_d = wait_q + 1'b1;
-    end
-  end
+  // The rules and the boxes run in PHASE_FORM, the partition floods in
+  // PHASE_CUT, which the root enters only once the boxes have stopped growing
+  assign forming            = phase_i == PHASE_FORM;
+  assign cutting            = phase_i == PHASE_CUT;
 
   // Find neighbors inside the mesh
   assign inside_mesh[NORTH] = coord_i.y != TOP_ROW;
@@ -194,7 +165,7 @@ module bk_region
               && (two_faulty || (horizontal && far_vertical) || (vertical && far_horizontal));
   end
 
-  assign flooded = forming && (flood_in != '0);
+  assign flooded = cutting && (flood_in != '0);
 
   // Grow the box of the faulty component
   assign box_base = disabled_q ? box_q : box_t'{low: coord_i, high: coord_i};
@@ -223,8 +194,6 @@ module bk_region
     end
   end
 
-  assign pending = forming && !cut_ready && (cut_dir != '0);
-
   // Sample the boot fault set once, then form
   always_comb begin
     sampled_d    = sampled_q;
@@ -241,13 +210,15 @@ module bk_region
       disabled_d  = harvest_i || retire_req_i;
       box_d       = '{low: coord_i, high: coord_i};
     end else if (forming) begin
-      disabled_d   = disabled_q || rule_fires || flooded;
-      sacrificed_d = sacrificed_q || (!disabled_q && (flooded || (rule_fires && rules_done)));
+      disabled_d = disabled_q || rule_fires;
       if (disabled_d) begin
         box_d = box_merged;
       end
+    end else if (cutting) begin
+      disabled_d   = disabled_q || flooded;
+      sacrificed_d = sacrificed_q || (!disabled_q && flooded);
       for (int dir = 0; dir < NUM_DIRS; dir++) begin
-        flood_d[dir] = flood_q[dir] || flood_in[opposite(dir)] || (cut_ready && cut_dir[dir]);
+        flood_d[dir] = flood_q[dir] || flood_in[opposite(dir)] || cut_dir[dir];
       end
     end
   end
@@ -280,7 +251,6 @@ module bk_region
       box_q        <= '0;
       relay_q      <= '0;
       flood_q      <= '0;
-      wait_q       <= '0;
       phase_q      <= PHASE_BOOT;
       changed_q    <= 1'b1;
       conn_q       <= '0;
@@ -297,7 +267,6 @@ module bk_region
       box_q        <= box_d;
       relay_q      <= relay_d;
       flood_q      <= flood_d;
-      wait_q       <= wait_d;
       phase_q      <= phase_i;
       changed_q    <= changed_d;
       conn_q       <= conn_d;
@@ -361,7 +330,7 @@ module bk_region
       };
   assign alive_o = alive_q;
   assign conn_o = conn_q;
-  assign quiet_o = !changed_q && !pending;
+  assign quiet_o = !changed_q;
 
   // Place the beads at the segment ends
   assign cw_init_o = conn_q[SOUTH] ? BEAD_BELOW : BEAD_HERE;
@@ -467,22 +436,26 @@ module bk_region
         box_q.high.y
     );
 
-  // Formation changes nothing outside its phase
+  // The rules and boxes change nothing outside PHASE_FORM, the floods nothing
+  // outside PHASE_CUT
   a_form_in_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !forming |=> $stable(
-      disabled_q
-  ) && $stable(
-      box_q
-  ) && $stable(
-      flood_q
-  ))
-  else $error("bk_region: node (%0d,%0d) formed outside PHASE_FORM", coord_i.x, coord_i.y);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !forming |=> $stable(box_q))
+  else $error("bk_region: node (%0d,%0d) grew its box outside PHASE_FORM", coord_i.x, coord_i.y);
 
-  // A phase ends only when the node is quiet
-  a_cut_not_pending :
+  a_disable_in_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q == PHASE_FORM && phase_i != PHASE_FORM |-> !pending)
-  else $error("bk_region: node (%0d,%0d) left PHASE_FORM before its cut", coord_i.x, coord_i.y);
+    sampled_q && !forming && !cutting |=> $stable(
+      disabled_q
+  ))
+  else $error("bk_region: node (%0d,%0d) disabled outside formation", coord_i.x, coord_i.y);
+
+  a_cut_in_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !cutting |=> $stable(
+      flood_q
+  ) && $stable(
+      sacrificed_q
+  ))
+  else $error("bk_region: node (%0d,%0d) flooded outside PHASE_CUT", coord_i.x, coord_i.y);
 
   // Beads
   a_bead_init_entry :

@@ -150,6 +150,19 @@ def directed_patterns(mesh):
     if (cols, rows) == (5, 5):
         add("review-s1", {at(2, 4): FEED_HARVEST}, {at(2, 4)}, ())
 
+    # Boxes that grow late: a cutting column or row widened by faults whose
+    # merges ripple along it one after the other, so the cut gives up the
+    # other side than the first box would
+    if (cols, rows) == (16, 16):
+        ripple = {at(6, y): FEED_HARVEST for y in range(0, rows, 2)}
+        ripple[at(6, rows - 1)] = FEED_HARVEST
+        ripple.update({at(8, 1): FEED_RETIRE, at(10, 14): FEED_HARVEST, at(12, 1): FEED_BOTH})
+        add("ripple-column", ripple, columns(mesh, 6, 15), columns(mesh, 13, 15))
+        ripple = {at(x, 5): FEED_HARVEST for x in range(0, cols, 2)}
+        ripple[at(cols - 1, 5)] = FEED_RETIRE
+        ripple.update({at(1, 7): FEED_HARVEST, at(14, 9): FEED_RETIRE, at(1, 11): FEED_HARVEST})
+        add("ripple-row", ripple, rows_of(mesh, 5, 15), rows_of(mesh, 12, 15))
+
     # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
     if (cols, rows) == (12, 8):
         fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}

@@ -620,9 +620,9 @@ module tb_perf
   // Main sequence
   initial begin
     longint unsigned boot_limit;
-    boot_limit = 2 * ((COLS - 1) + (ROWS - 1)) + 3 * TILES
+    boot_limit = 6 * TILES + 35 * (2 * ((COLS - 1) + (ROWS - 1)) + 4)
                + ((TILES + 31) / 32) * (2 * ((COLS - 1) + (ROWS - 1)) + 3)
-               + 20 * (2 * ((COLS - 1) + (ROWS - 1)) + 4);
+               + ((COLS - 1) + (ROWS - 1)) + 7;
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;

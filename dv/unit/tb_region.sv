@@ -14,6 +14,20 @@ module tb_region;
   localparam int unsigned MAX_REPORTS = 12;
   localparam int unsigned READY_LIMIT = 64;
 
+  // A cut pass that changes anything leaves no region that cuts the mesh, so
+  // the second cut pass finds nothing to do
+  localparam int unsigned MAX_ROUNDS = 2;
+
+  // Cycles from a phase command to the last change of its pass, and the
+  // polls that a pass may take with them (interface specification, Reset).
+  // The rules add a node at least every second cycle, a box crosses its
+  // component one node a cycle, a flood crosses the mesh one node a cycle, and
+  // the extension walks go down, back up and out along one column.
+  localparam int unsigned LAST_FORM = DEPTH + 3 * TILES;
+  localparam int unsigned LAST_CUT = DEPTH + ((COLS > ROWS) ? COLS : ROWS) + 1;
+  localparam int unsigned LAST_CLASS = DEPTH + 3;
+  localparam int unsigned LAST_EXTEND = DEPTH + 3 * ROWS + 3;
+
   // One line of status.hex
   typedef struct packed {
     logic [3:0]          mark;
@@ -354,18 +368,31 @@ module tb_region;
     root_cmd <= STAGE_IDLE;
   endtask
 
-  // Poll until two polls in a row find every node quiet
-  task automatic run_phase(epoch_phase_e value, output logic done);
+  function automatic int unsigned pass_polls(epoch_phase_e value);
+    int unsigned last;
+    unique case (value)
+      PHASE_FORM:  last = LAST_FORM;
+      PHASE_CUT:   last = LAST_CUT;
+      PHASE_CLASS: last = LAST_CLASS;
+      default:     last = LAST_EXTEND;
+    endcase
+    return (max_polls != 0) ? max_polls : last / POLL_GAP + 4;
+  endfunction
+
+  // Poll until two polls in a row find every node quiet, noting whether any
+  // poll of the pass found a change
+  task automatic run_phase(epoch_phase_e value, output logic done, output logic changed);
     int unsigned polls;
     int unsigned quiet_polls;
     int unsigned started;
     started = cycle;
     done    = 1'b0;
+    changed = 1'b0;
     send(1'b0, value);
     polls       = 0;
     quiet_polls = 0;
     while (quiet_polls < 2) begin
-      if (polls == max_polls) begin
+      if (polls == pass_polls(value)) begin
         fail($sformatf(
              "%s did not settle within %0d polls (%0d cycles), last poll %0d of %0d nodes quiet",
              value.name(),
@@ -386,10 +413,33 @@ module tb_region;
         return;
       end
       quiet_polls = &stable ? quiet_polls + 1 : 0;
+      changed |= !(&stable);
     end
-    $display("tb_region:   %s settled after %0d polls, %0d cycles", value.name(), polls,
-             cycle - started);
+    $display("tb_region:   %s settled after %0d polls, %0d cycles%s", value.name(), polls,
+             cycle - started, changed ? "" : ", no change");
     done = 1'b1;
+  endtask
+
+  // Form and cut like the root: a cut pass that changed anything is followed
+  // by another formation pass
+  task automatic run_formation(output logic done);
+    logic        changed;
+    int unsigned rounds;
+    rounds = 0;
+    do begin
+      rounds++;
+      if (rounds > MAX_ROUNDS) begin
+        fail($sformatf(
+             "formation still cutting in round %0d, at most %0d expected", rounds, MAX_ROUNDS));
+        done = 1'b0;
+        return;
+      end
+      run_phase(PHASE_FORM, done, changed);
+      if (!done) return;
+      run_phase(PHASE_CUT, done, changed);
+      if (!done) return;
+    end while (changed);
+    $display("tb_region:   formation done in %0d rounds", rounds);
   endtask
 
   // Status, alive and connectivity of every node
@@ -542,6 +592,7 @@ module tb_region;
 
   task automatic run_pattern(int unsigned pattern);
     logic        done;
+    logic        changed;
     int unsigned waited;
     int unsigned enabled_count;
     pattern_name   = name_of(name_mem[pattern]);
@@ -588,12 +639,12 @@ module tb_region;
     @(posedge clk);
 
     // Form, classify and extend
-    run_phase(PHASE_FORM, done);
+    run_formation(done);
     if (!done) return;
-    check_status(pattern, "after PHASE_FORM");
-    run_phase(PHASE_CLASS, done);
+    check_status(pattern, "after PHASE_CUT");
+    run_phase(PHASE_CLASS, done, changed);
     if (!done) return;
-    run_phase(PHASE_EXTEND, done);
+    run_phase(PHASE_EXTEND, done, changed);
     if (!done) return;
     check_records(pattern, "after PHASE_EXTEND");
 
@@ -615,11 +666,12 @@ module tb_region;
     string       only;
     int unsigned ran;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "region";
-    if (!$value$plusargs("POLLS=%d", max_polls)) max_polls = 64;
+    if (!$value$plusargs("POLLS=%d", max_polls)) max_polls = 0;
     if (!$value$plusargs("PATTERN=%s", only)) only = "";
     $display(
-        "tb_region: test %s, %0dx%0d mesh, tree depth %0d, polls %0d cycles apart, at most %0d per phase",
-        test_name, COLS, ROWS, DEPTH, POLL_GAP, max_polls);
+        "tb_region: test %s, %0dx%0d mesh, tree depth %0d, polls %0d cycles apart, at most %0d, %0d, %0d and %0d in a form, cut, class and extend pass",
+        test_name, COLS, ROWS, DEPTH, POLL_GAP, pass_polls(PHASE_FORM), pass_polls(PHASE_CUT),
+        pass_polls(PHASE_CLASS), pass_polls(PHASE_EXTEND));
     cycle      = 0;
     errors     = 0;
     rst_n      = 1'b0;
