@@ -217,6 +217,22 @@ bk_region
   bottom of the node's column segment (below otherwise) and ccw here at the
   top (above otherwise), on the final connectivity.
 
+  ``limit_o`` names the moves that the bead controller may not make with a
+  bead that sits on this node, as set in ``PHASE_EXTEND``. A north side node
+  of an FB-5 or FB-6 stops the cw bead both ways and a south side node the
+  ccw bead. M stops the cw bead going up, m stops the ccw bead going down,
+  and the top node of the east side of an FB-5 stops the cw bead going up. M
+  and m are the nodes that answer an extension probe, so every limit is
+  found where it applies and none is carried along the column.
+
+  ``retire_i`` is taken when the node enters ``PHASE_FORM`` from
+  ``PHASE_RUN``, ``PHASE_PAUSE`` or ``PHASE_DRAIN``. An enabled node with
+  ``retire_i`` high becomes disabled with status retired. Such a formation
+  keeps every disabled node and its box, so the disabled set only grows until
+  reset, and clears the partition floods. Records, masks and limits are
+  cleared in every ``PHASE_FORM`` and built again in the phases after it, and
+  ``bead_init_o`` pulses again on entering ``PHASE_MAP``.
+
 bk_epoch
   Relays the control tree (``tree_down_i`` to ``tree_down_o`` through one
   register, the AND and OR reductions of its own state and both children to
@@ -283,7 +299,8 @@ cycles.
      - Ring nodes learn their region's box and type, and their ring position.
    * - ``PHASE_EXTEND``
      - Extensions from the corners of FB-2, FB-5 and FB-8 to M and m, the
-       row of M or m sent back along them, and the turn mask runs.
+       row of M or m sent back along them, the turn mask runs and the bead
+       limits.
    * - ``PHASE_MAP``
      - The root gathers the disabled map over the tree and broadcasts it to
        every ingress. ``bk_region`` loads the initial bead positions.

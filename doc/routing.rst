@@ -235,6 +235,15 @@ never moved to a node where the masks leave its turns forbidden.
      - column ``e``
      - cw at ``y_hi`` or below, ccw at m or above
 
+Each router holds the limits as stops of the bead on its own node
+(``bead_limit_t``). A pin stops the bead both ways on the side node, and a
+bound stops it, in the direction of the bound, on the node where it reaches
+the bound: M and the top node of the FB-5 east side for the cw bead going up,
+m for the ccw bead going down. Because each bead starts at the end of its
+segment that lies inside its limits, it never passes a stop. A segment with
+two limits on one bead holds both stops, and the nearer one to the bead's
+starting end is the one that acts.
+
 Routing
 -------
 

@@ -77,6 +77,8 @@ module bk_region
 
   logic                        forming;
   logic                        cutting;
+  logic                        recompute;
+  logic                        retiring;
   logic         [NUM_DIRS-1:0] nbr_disabled;
   logic         [NUM_DIRS-1:0] far_disabled;
   logic         [NUM_DIRS-1:0] flood_in;
@@ -128,6 +130,11 @@ module bk_region
   // PHASE_CUT, which the root enters only once the boxes have stopped growing
   assign forming            = phase_i == PHASE_FORM;
   assign cutting            = phase_i == PHASE_CUT;
+
+  // A formation after the run phase starts from the disabled set it leaves and
+  // adds the tiles whose retirement this epoch has taken
+  assign recompute          = forming && phase_q inside {PHASE_RUN, PHASE_PAUSE, PHASE_DRAIN};
+  assign retiring           = recompute && retire_i && !sacrificed_q;
 
   // Find neighbors inside the mesh
   assign inside_mesh[NORTH] = coord_i.y != TOP_ROW;
@@ -210,9 +217,13 @@ module bk_region
       disabled_d  = harvest_i || retire_req_i;
       box_d       = '{low: coord_i, high: coord_i};
     end else if (forming) begin
-      disabled_d = disabled_q || rule_fires;
+      disabled_d = disabled_q || rule_fires || retiring;
+      retired_d  = retired_q || retiring;
       if (disabled_d) begin
         box_d = box_merged;
+      end
+      if (recompute) begin
+        flood_d = '0;
       end
     end else if (cutting) begin
       disabled_d   = disabled_q || flooded;
@@ -293,6 +304,7 @@ module bk_region
     .rside_next_o  (ring_next),
     .rec_o         (rec_o),
     .mask_o        (mask_o),
+    .limit_o       (limit_o),
     .change_o      (ring_change)
   );
 
@@ -337,11 +349,6 @@ module bk_region
   assign ccw_init_o = conn_q[NORTH] ? BEAD_ABOVE : BEAD_HERE;
   assign bead_init_o = bead_init_q;
   assign ready_o = ready_q;
-
-  // Pins and bounds, and run-time retirement, are not built yet
-  assign limit_o = '0;
-  logic unused_retire;
-  assign unused_retire = retire_i;
 
   // The sideband shows this node's own formation state
   for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_side_check
@@ -392,18 +399,25 @@ module bk_region
   a_fault_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q |=> $stable(
       harvested_q
-  ) && $stable(
+  ) && (retired_q == $past(
       retired_q
-  ))
-  else $error("bk_region: sampled fault set changed before reset");
+  ) || $past(
+      retiring
+  )))
+  else $error("bk_region: fault set changed other than by a retirement");
+
+  a_retire_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retiring |=> status_o.retired && !status_o.enabled)
+  else $error("bk_region: node (%0d,%0d) kept its retirement out", coord_i.x, coord_i.y);
 
   // The disabled set and the boxes only grow
   a_disabled_monotone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disabled_q |=> disabled_q && $stable(
       status_o.harvested
-  ) && $stable(
+  ) && (status_o.retired || !$past(
       status_o.retired
-  ) && (status_o.sacrificed || !$past(
+  )) && (status_o.sacrificed || !$past(
       status_o.sacrificed
   )))
   else $error("bk_region: node (%0d,%0d) came back or lost its status", coord_i.x, coord_i.y);
@@ -450,9 +464,10 @@ module bk_region
   else $error("bk_region: node (%0d,%0d) disabled outside formation", coord_i.x, coord_i.y);
 
   a_cut_in_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !cutting |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sampled_q && !cutting |=> (flood_q == '0 || $stable(
       flood_q
-  ) && $stable(
+  )) && $stable(
       sacrificed_q
   ))
   else $error("bk_region: node (%0d,%0d) flooded outside PHASE_CUT", coord_i.x, coord_i.y);

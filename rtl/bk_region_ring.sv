@@ -18,6 +18,7 @@ module bk_region_ring
   output region_side_t [      NUM_DIRS-1:0] rside_next_o,
   output region_rec_t  [REGION_RECORDS-1:0] rec_o,
   output logic         [     NUM_TURNS-1:0] mask_o,
+  output bead_limit_t                       limit_o,
   output logic                              change_o
 );
 
@@ -108,6 +109,13 @@ module bk_region_ring
   stop_rows_t                  down_stop_q;
   mask_start_t                 run_in;
   mask_start_t                 runs;
+  logic                        pin_cw;
+  logic                        pin_ccw;
+  logic                        east_top;
+  logic                        is_m_south;
+  logic                        is_m_north;
+  bead_limit_t                 limit_d;
+  bead_limit_t                 limit_q;
 
   // Region type from the mesh edges a box touches
   function automatic region_type_e classify(input coord_t low, input coord_t high);
@@ -560,6 +568,39 @@ module bk_region_ring
 
   assign mask_o = mask_q;
 
+  // Pin the beads beside the north and south sides of FB-5 and FB-6, bound the
+  // cw bead at M and at the top of the FB-5 east side, and the ccw bead at m.
+  // M and m are the nodes that answer a probe, and only FB-2 and FB-5 probe
+  // south, only FB-5 and FB-8 north.
+  assign pin_cw = role_q[ROLE_SIDE].pos == RING_NORTH && role_q[ROLE_SIDE].rtype inside {FB_5, FB_6};
+  assign pin_ccw = role_q[ROLE_SIDE].pos == RING_SOUTH && role_q[ROLE_SIDE].rtype inside {FB_5, FB_6};
+  assign east_top = role_q[ROLE_SIDE].pos == RING_EAST && role_q[ROLE_SIDE].rtype == FB_5
+                 && coord_i.y == role_q[ROLE_SIDE].high.y;
+  assign is_m_south = south_self_ref || south_in_ref;
+  assign is_m_north = north_self_ref || north_in_ref;
+
+  always_comb begin
+    limit_d = limit_q;
+    if (clear_i || !enabled_i) begin
+      limit_d = '0;
+    end else if (extend_i) begin
+      limit_d.cw_stop_up    = limit_q.cw_stop_up || pin_cw || is_m_south || east_top;
+      limit_d.cw_stop_down  = limit_q.cw_stop_down || pin_cw;
+      limit_d.ccw_stop_up   = limit_q.ccw_stop_up || pin_ccw;
+      limit_d.ccw_stop_down = limit_q.ccw_stop_down || pin_ccw || is_m_north;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= limit_d;
+    end
+  end
+
+  assign limit_o = limit_q;
+
   assign change_o = (role_d != role_q) || (south_probe_d != south_probe_q)
                  || (north_probe_d != north_probe_q) || (south_reply_d != south_reply_q)
                  || (north_reply_d != north_reply_q)
@@ -568,7 +609,8 @@ module bk_region_ring
                  || (south_reply_d && south_ref_d != south_ref_q)
                  || (north_reply_d && north_ref_d != north_ref_q)
                  || (mask_d != mask_q) || (up_run_d != up_run_q) || (up_stop_d != up_stop_q)
-                 || (down_run_d != down_run_q) || (down_stop_d != down_stop_q);
+                 || (down_run_d != down_run_q) || (down_stop_d != down_stop_q)
+                 || (limit_d != limit_q);
 
   // Drive the side region across and the probes and answers along the column.
   // The owner registers the next value, so a change reaches the neighbor one
@@ -739,6 +781,35 @@ module bk_region_ring
   else
     $error(
         "bk_region_ring: node (%0d,%0d) changed its masks outside PHASE_EXTEND",
+        coord_i.x,
+        coord_i.y
+    );
+
+  // A pin holds a bead at the end of its segment, next to the region
+  a_pin_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enabled_i && !clear_i |-> (!limit_q.cw_stop_down || nbr_disabled_i[SOUTH])
+                             && (!limit_q.ccw_stop_up || nbr_disabled_i[NORTH]))
+  else
+    $error(
+        "bk_region_ring: node (%0d,%0d) pins a bead away from its segment end, limits %b",
+        coord_i.x,
+        coord_i.y,
+        limit_q
+    );
+
+  a_limit_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enabled_i |=> limit_q == '0)
+  else $error("bk_region_ring: disabled node (%0d,%0d) holds bead limits", coord_i.x, coord_i.y);
+
+  a_limit_in_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i && !extend_i && enabled_i |=> $stable(
+      limit_q
+  ))
+  else
+    $error(
+        "bk_region_ring: node (%0d,%0d) changed its bead limits outside PHASE_EXTEND",
         coord_i.x,
         coord_i.y
     );

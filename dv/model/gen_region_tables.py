@@ -18,6 +18,7 @@ RANDOM_MAX_FAULTS = 3
 # Bit positions of a node.hex word
 NODE_HARVEST = 0
 NODE_RETIRE = 1
+NODE_RETIRE_LATER = 2
 NODE_ENABLED = 4
 NODE_HARVESTED = 5
 NODE_RETIRED = 6
@@ -41,6 +42,16 @@ RECORD_TYPE = 26
 RECORD_VALID = 30
 RECORD_DIGITS = 8
 
+# Fields of a limits.hex word: the rows that the beads of the node's segment
+# may reach, the highest for cw and the lowest for ccw
+LIMIT_CCW_LOW = 0
+LIMIT_CW_HIGH = 4
+LIMIT_DIGITS = 3
+
+# Second formations: retirements drawn among the enabled tiles of a pattern
+LATER_PATTERNS = 12
+LATER_MAX_RETIRED = 3
+
 # How a fault enters the mesh: fuse, retire request or both
 FEED_HARVEST = 1
 FEED_RETIRE = 2
@@ -48,21 +59,40 @@ FEED_BOTH = 3
 
 
 class Pattern:
-    def __init__(self, name, mesh, feeds, expect=None):
+    """A boot fault pattern, and optionally tiles retired in a second formation.
+
+    With later retirements, formation and region_map describe the second
+    formation, which grows the disabled set of the first.
+    """
+
+    def __init__(self, name, mesh, feeds, expect=None, later=()):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
         self.expect = expect
-        self.formation = br.form(mesh, self.feeds)
+        self.later = frozenset(later)
+        self.boot = br.form(mesh, self.feeds)
+        self.formation = self.boot
+        if self.later:
+            self.formation = br.form(mesh, self.later, self.boot.disabled)
         self.region_map = br.RegionMap(self.formation)
+
+    def retired(self, node):
+        return bool(self.feeds.get(node, 0) & FEED_RETIRE) or node in self.later
+
+    def sacrificed(self, node):
+        return node in self.boot.sacrificed or (bool(self.later) and node in self.formation.sacrificed)
 
     def describe(self):
         mesh = self.mesh
         letters = {FEED_HARVEST: "h", FEED_RETIRE: "r", FEED_BOTH: "hr"}
         faults = " ".join(f"{mesh.name(node)}{letters[feed]}" for node, feed in sorted(self.feeds.items()))
+        if self.later:
+            faults += ", then retired " + " ".join(mesh.name(node) for node in sorted(self.later))
         formation = self.formation
+        sacrificed = sum(self.sacrificed(node) for node in mesh.nodes())
         return (f"{self.name}: faults {faults}, {len(formation.enabled)} enabled, "
-                f"{len(formation.sacrificed)} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
+                f"{sacrificed} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
 
 
 def column_of(mesh, x):
@@ -198,6 +228,27 @@ def random_patterns(mesh):
     return found
 
 
+def later_patterns(mesh):
+    """Second formations: a few enabled tiles of a boot pattern retired."""
+    found = []
+    bases = directed_patterns(mesh) + random_patterns(mesh)
+    index = 0
+    while len(found) < LATER_PATTERNS and index < 4 * LATER_PATTERNS:
+        name = f"later-{mesh.cols}x{mesh.rows}-{index}"
+        index += 1
+        rng = random.Random(br.seed_of(name))
+        base_name, feeds, _ = bases[rng.randrange(len(bases))]
+        enabled = sorted(br.form(mesh, feeds).enabled)
+        later = rng.sample(enabled, min(len(enabled), rng.randint(1, LATER_MAX_RETIRED)))
+        try:
+            br.form(mesh, later, br.form(mesh, feeds).disabled)
+        except ValueError:
+            print(f"gen_region_tables: {name} disables every tile, skipped")
+            continue
+        found.append((f"{name}-{base_name}"[:NAME_CHARS], feeds, later))
+    return found
+
+
 def pattern_feeds(mesh, name):
     """Faults of a named pattern as {node: feed}, for the other table writers."""
     for found, feeds, _ in directed_patterns(mesh) + random_patterns(mesh):
@@ -222,11 +273,12 @@ def node_word(pattern, node):
     region_map = pattern.region_map
     feed = pattern.feeds.get(node, 0)
     word = feed << NODE_HARVEST
+    word |= (node in pattern.later) << NODE_RETIRE_LATER
     enabled = node in formation.enabled
     word |= enabled << NODE_ENABLED
     word |= bool(feed & FEED_HARVEST) << NODE_HARVESTED
-    word |= bool(feed & FEED_RETIRE) << NODE_RETIRED
-    word |= (node in formation.sacrificed) << NODE_SACRIFICED
+    word |= pattern.retired(node) << NODE_RETIRED
+    word |= pattern.sacrificed(node) << NODE_SACRIFICED
     if enabled:
         beads = region_map.initial_beads()
         word |= beads.cw[node] << NODE_CW
@@ -235,6 +287,23 @@ def node_word(pattern, node):
         for port, connected in zip(bm.DIRECTIONS, bm.connectivity(mesh, node, formation.enabled)):
             word |= connected << (NODE_CONN + port)
     return word
+
+
+def limit_words(pattern):
+    """Highest cw row and lowest ccw row of each enabled node's segment.
+
+    Beads start at the segment ends, cw at the bottom and ccw at the top, and
+    the model bounds each one on the side it moves toward.
+    """
+    mesh = pattern.mesh
+    words = [0] * mesh.tiles
+    for segment, (cw_low, cw_high, ccw_low, ccw_high) in pattern.region_map.bead_limits().items():
+        if cw_low != segment.low or ccw_high != segment.high:
+            raise ValueError(f"{pattern.name}: a bead of column {segment.col} rows {segment.low}.."
+                             f"{segment.high} is bounded away from its starting end")
+        for row in range(segment.low, segment.high + 1):
+            words[mesh.index(segment.col, row)] = (cw_high << LIMIT_CW_HIGH) | (ccw_low << LIMIT_CCW_LOW)
+    return words
 
 
 def record_word(record):
@@ -286,8 +355,10 @@ def write_tables(cols, rows, out_dir):
 
     # Form every pattern and check the hand-worked sets
     patterns = []
-    for name, feeds, expect in directed_patterns(mesh) + random_patterns(mesh):
-        pattern = Pattern(name, mesh, feeds, expect)
+    found = [(name, feeds, expect, ()) for name, feeds, expect in directed_patterns(mesh) + random_patterns(mesh)]
+    found += [(name, feeds, None, later) for name, feeds, later in later_patterns(mesh)]
+    for name, feeds, expect, later in found:
+        pattern = Pattern(name, mesh, feeds, expect, later)
         print(f"gen_region_tables: {pattern.describe()}")
         print_map(pattern)
         if expect is not None:
@@ -310,7 +381,9 @@ def write_tables(cols, rows, out_dir):
     os.makedirs(out_dir, exist_ok=True)
     node_lines = []
     record_lines = []
+    limit_lines = []
     for pattern in patterns:
+        limit_lines.extend(f"{word:0{LIMIT_DIGITS}x}\n" for word in limit_words(pattern))
         for node in mesh.nodes():
             node_lines.append(f"{node_word(pattern, node):0{NODE_DIGITS}x}\n")
             found = pattern.region_map.records.get(node, []) if node in pattern.formation.enabled else []
@@ -322,6 +395,7 @@ def write_tables(cols, rows, out_dir):
         "names.hex": [name_word(pattern.name) + "\n" for pattern in patterns],
         "status.hex": node_lines,
         "records.hex": record_lines,
+        "limits.hex": limit_lines,
     }
     files["bounds.txt"] = []
     for pattern in patterns:
@@ -336,11 +410,17 @@ def write_tables(cols, rows, out_dir):
             f"summary.hex: pattern count, COLS, ROWS, records per node.\n"
             f"names.hex: one {NAME_CHARS}-character ASCII name per pattern, right-aligned.\n"
             f"status.hex: one {NODE_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
-            f"  harvest_i 0, retire_req_i 1, enabled 4, harvested 5, retired 6, sacrificed 7,\n"
+            f"  harvest_i 0, retire_req_i 1, retired in the second formation 2, enabled 4, harvested 5,\n"
+            f"  retired 6, sacrificed 7,\n"
             f"  cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12, conn 19:16.\n"
             f"records.hex: {REGION_RECORDS} words per pattern and node, in any order, zero when unused:\n"
             f"  ref_row 3:0, ext_north 4, ext_south 5, pos 9:6 (ring_pos_e), y_hi 13:10, x_hi 17:14,\n"
             f"  y_lo 21:18, x_lo 25:22, type 29:26 (region_type_e), valid 30.\n"
+            f"limits.hex: one {LIMIT_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
+            f"  the lowest row of the ccw bead 3:0 and the highest of the cw bead 7:4 in the\n"
+            f"  node's column segment, zero for a disabled node.\n"
+            f"A pattern with tiles retired in the second formation gives the status, records, limits\n"
+            f"  and beads after it, formed from the disabled set that the boot faults leave.\n"
             f"bounds.txt: per pattern its name, enabled tiles, bisection bound and channel load bound\n"
             f"  in flits per enabled tile per cycle (the last -1 except for the harvest patterns).\n"
             f"Generated by dv/model/gen_region_tables.py --cols {cols} --rows {rows}.\n"

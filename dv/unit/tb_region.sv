@@ -40,10 +40,18 @@ module tb_region;
     logic                retired;
     logic                harvested;
     logic                enabled;
-    logic [1:0]          unused_2;
+    logic                unused_3;
+    logic                retire_later;
     logic                retire;
     logic                harvest;
   } expect_node_t;
+
+  // One line of limits.hex
+  typedef struct packed {
+    logic [3:0]         mark;
+    logic [COORD_W-1:0] cw_high;
+    logic [COORD_W-1:0] ccw_low;
+  } expect_limit_t;
 
   // One line of records.hex
   typedef struct packed {
@@ -74,6 +82,7 @@ module tb_region;
   logic           [  8*NAME_CHARS-1:0] name_mem      [                     MAX_PATTERNS];
   expect_node_t                        node_mem      [               MAX_PATTERNS*TILES];
   expect_record_t                      record_mem    [MAX_PATTERNS*TILES*REGION_RECORDS];
+  expect_limit_t                       limit_mem     [               MAX_PATTERNS*TILES];
   int unsigned                         pattern_count;
 
   // Mesh of region units
@@ -81,6 +90,8 @@ module tb_region;
   logic                                rst_n;
   logic           [         TILES-1:0] harvest;
   logic           [         TILES-1:0] retire_req;
+  logic           [         TILES-1:0] retire;
+  bead_limit_t                         limits        [                            TILES];
   logic           [      NUM_DIRS-1:0] nbr_alive     [                            TILES];
   region_side_t   [      NUM_DIRS-1:0] rside_in      [                            TILES];
   region_side_t   [      NUM_DIRS-1:0] rside_out     [                            TILES];
@@ -171,6 +182,7 @@ module tb_region;
         .coord_i     ('{y: COORD_W'(y), x: COORD_W'(x)}),
         .harvest_i   (harvest[T]),
         .retire_req_i(retire_req[T]),
+        .retire_i    (retire[T]),
         .nbr_alive_i (nbr_alive[T]),
         .rside_i     (rside_in[T]),
         .rside_o     (rside_out[T]),
@@ -184,7 +196,8 @@ module tb_region;
         .bead_init_o (bead_init[T]),
         .cw_init_o   (cw_init[T]),
         .ccw_init_o  (ccw_init[T]),
-        .ready_o     (ready[T])
+        .ready_o     (ready[T]),
+        .limit_o     (limits[T])
       );
 
       // Record every bead load, and any node that comes back after formation started
@@ -333,6 +346,7 @@ module tb_region;
     foreach (name_mem[index]) name_mem[index] = '1;
     foreach (node_mem[index]) node_mem[index] = '1;
     foreach (record_mem[index]) record_mem[index] = '1;
+    foreach (limit_mem[index]) limit_mem[index] = '1;
     $readmemh({folder, "/summary.hex"}, summary_mem);
     if (summary_mem[1] != COLS || summary_mem[2] != ROWS) begin
       $fatal(1, "tb_region: tables are for %0dx%0d, the mesh is %0dx%0d", summary_mem[1],
@@ -350,8 +364,10 @@ module tb_region;
     $readmemh({folder, "/names.hex"}, name_mem, 0, pattern_count - 1);
     $readmemh({folder, "/status.hex"}, node_mem, 0, pattern_count * TILES - 1);
     $readmemh({folder, "/records.hex"}, record_mem, 0, pattern_count * TILES * REGION_RECORDS - 1);
+    $readmemh({folder, "/limits.hex"}, limit_mem, 0, pattern_count * TILES - 1);
     for (int unsigned index = 0; index < pattern_count * TILES; index++) begin
       if (node_mem[index].mark != '0) $fatal(1, "tb_region: status entry %0d missing", index);
+      if (limit_mem[index].mark != '0) $fatal(1, "tb_region: limit entry %0d missing", index);
     end
     for (int unsigned index = 0; index < pattern_count * TILES * REGION_RECORDS; index++) begin
       if (record_mem[index].mark != '0) $fatal(1, "tb_region: record entry %0d missing", index);
@@ -542,6 +558,62 @@ module tb_region;
     end
   endtask
 
+  // Rows that the beads of each segment can reach from their initial ends
+  // through the stops of limit_o: cw up from the bottom until a node stops it
+  // going up, ccw down from the top likewise. A pin also stops the other way,
+  // which only a bead at the segment end would try.
+  task automatic check_limits(int unsigned pattern, string when);
+    for (int unsigned node = 0; node < TILES; node++) begin
+      expect_limit_t want;
+      int unsigned   x;
+      int unsigned   low;
+      int unsigned   high;
+      int unsigned   cw_high;
+      int unsigned   ccw_low;
+      if (!node_mem[pattern*TILES+node].enabled) continue;
+      want = limit_mem[pattern*TILES+node];
+      x    = node % COLS;
+      low  = node / COLS;
+      high = node / COLS;
+      while (low > 0 && node_mem[pattern*TILES+(low-1)*COLS+x].enabled) low--;
+      while (high < ROWS - 1 && node_mem[pattern*TILES+(high+1)*COLS+x].enabled) high++;
+      if ($isunknown(limits[node])) begin
+        fail($sformatf("%s: node %s limit_o unknown", when, node_name(node)));
+        continue;
+      end
+      cw_high = low;
+      while (cw_high < high && !limits[cw_high*COLS+x].cw_stop_up) cw_high++;
+      ccw_low = high;
+      while (ccw_low > low && !limits[ccw_low*COLS+x].ccw_stop_down) ccw_low--;
+      if (cw_high != want.cw_high || ccw_low != want.ccw_low) begin
+        fail($sformatf(
+             "%s: node %s in rows %0d..%0d: cw reaches row %0d, ccw row %0d, expected %0d and %0d",
+             when,
+             node_name(
+                 node
+             ),
+             low,
+             high,
+             cw_high,
+             ccw_low,
+             want.cw_high,
+             want.ccw_low
+             ));
+      end
+      if (limits[node].cw_stop_down && !limits[node].cw_stop_up
+          || limits[node].ccw_stop_up && !limits[node].ccw_stop_down) begin
+        fail($sformatf(
+             "%s: node %s bounds a bead toward its starting end, limit_o %b",
+             when,
+             node_name(
+                 node
+             ),
+             limits[node]
+             ));
+      end
+    end
+  endtask
+
   // One bead load per enabled node in the map phase, at the model's positions
   task automatic check_beads(int unsigned pattern);
     int unsigned early;
@@ -590,32 +662,61 @@ module tb_region;
     end
   endtask
 
+  // Form, classify, extend, load the beads and resume, checking the status
+  // once formation is done when asked to
+  task automatic run_epoch(int unsigned pattern, logic check, output logic done);
+    logic changed;
+    run_formation(done);
+    if (!done) return;
+    if (check) check_status(pattern, "after PHASE_CUT");
+    run_phase(PHASE_CLASS, done, changed);
+    if (!done) return;
+    run_phase(PHASE_EXTEND, done, changed);
+    if (!done) return;
+    if (check) check_records(pattern, "after PHASE_EXTEND");
+    send(1'b0, PHASE_MAP);
+    repeat (2 * POLL_GAP) @(posedge clk);
+    send(1'b0, PHASE_RESUME);
+    send(1'b0, PHASE_RUN);
+    repeat (POLL_GAP) @(posedge clk);
+  endtask
+
+  task automatic clear_bead_loads();
+    for (int unsigned node = 0; node < TILES; node++) begin
+      early_inits[node] = 0;
+      map_inits[node]   = 0;
+      cw_loaded[node]   = BEAD_BELOW;
+      ccw_loaded[node]  = BEAD_BELOW;
+    end
+  endtask
+
   task automatic run_pattern(int unsigned pattern);
     logic        done;
-    logic        changed;
+    logic        later;
     int unsigned waited;
     int unsigned enabled_count;
     pattern_name   = name_of(name_mem[pattern]);
     pattern_errors = 0;
     enabled_count  = 0;
-    for (int unsigned node = 0; node < TILES; node++)
+    later          = 1'b0;
+    for (int unsigned node = 0; node < TILES; node++) begin
       enabled_count += node_mem[pattern*TILES+node].enabled;
-    $display("tb_region: pattern %0d %s, %0d of %0d tiles enabled in the model", pattern,
-             pattern_name, enabled_count, TILES);
+      later |= node_mem[pattern*TILES+node].retire_later;
+    end
+    $display("tb_region: pattern %0d %s, %0d of %0d tiles enabled in the model%s", pattern,
+             pattern_name, enabled_count, TILES, later ? " after a second formation" : "");
 
     // Hold the fault set through reset
     rst_n    = 1'b0;
     root_cmd = STAGE_IDLE;
+    retire   = '0;
     for (int unsigned node = 0; node < TILES; node++) begin
       harvest[node]      = node_mem[pattern*TILES+node].harvest;
       retire_req[node]   = node_mem[pattern*TILES+node].retire;
-      early_inits[node]  = 0;
-      map_inits[node]    = 0;
-      cw_loaded[node]    = BEAD_BELOW;
-      ccw_loaded[node]   = BEAD_BELOW;
       enabled_seen[node] = 1'b1;
       rises[node]        = 0;
     end
+    clear_bead_loads();
     repeat (3) @(posedge clk);
     #1;
     rst_n  = 1'b1;
@@ -638,24 +739,28 @@ module tb_region;
     end
     @(posedge clk);
 
-    // Form, classify and extend
-    run_formation(done);
+    // Form at boot
+    run_epoch(pattern, !later, done);
     if (!done) return;
-    check_status(pattern, "after PHASE_CUT");
-    run_phase(PHASE_CLASS, done, changed);
-    if (!done) return;
-    run_phase(PHASE_EXTEND, done, changed);
-    if (!done) return;
-    check_records(pattern, "after PHASE_EXTEND");
 
-    // Load the beads and let the run phases pass
-    send(1'b0, PHASE_MAP);
-    repeat (2 * POLL_GAP) @(posedge clk);
-    send(1'b0, PHASE_RESUME);
-    send(1'b0, PHASE_RUN);
-    repeat (POLL_GAP) @(posedge clk);
+    // Take the retirements at the pause and form again from the disabled set
+    if (later) begin
+      send(1'b0, PHASE_PAUSE);
+      for (int unsigned node = 0; node < TILES; node++) begin
+        retire[node] = node_mem[pattern*TILES+node].retire_later;
+      end
+      $display("tb_region:   retiring %0d tiles", $countones(retire));
+      repeat (POLL_GAP) @(posedge clk);
+      send(1'b0, PHASE_DRAIN);
+      repeat (POLL_GAP) @(posedge clk);
+      clear_bead_loads();
+      run_epoch(pattern, 1'b1, done);
+      if (!done) return;
+    end
+
     check_status(pattern, "in PHASE_RUN");
     check_records(pattern, "in PHASE_RUN");
+    check_limits(pattern, "in PHASE_RUN");
     check_beads(pattern);
     check_frozen();
     $display("tb_region:   %s", pattern_errors == 0 ? "matches the model" : $sformatf
@@ -678,6 +783,7 @@ module tb_region;
     root_cmd   = STAGE_IDLE;
     harvest    = '0;
     retire_req = '0;
+    retire     = '0;
     read_tables();
 
     ran = 0;
