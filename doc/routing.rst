@@ -38,6 +38,19 @@ those tiles are reported as sacrificed, and the rules run again. This repeats
 until no rectangle cuts the mesh, so every pair of enabled tiles stays
 connected.
 
+An FB-4 (a region on the west edge, see Region types) is then joined with the
+regions around it when they lie on both sides of it. Its north runs are the
+region columns from the north side up to the end of their column segments,
+and the east column from the north-east corner up to the end of its segment.
+Its south runs are the same from the south side and the south-east corner
+down. When a node of the north runs and a node of the south runs each lie on
+the ring of another region, the region columns of the north runs are
+disabled if the FB-4 has no more rows above it than below it, and those of
+the south runs otherwise. The east column is never disabled by this rule.
+The tiles are reported as absorbed, the rules run again, and the check
+repeats until no FB-4 has other regions on both sides. The reason is given
+under Departures from the paper.
+
 A recompute starts from the previous disabled set plus the new faults, so the
 disabled set only grows until reset. Note that the rules can disable every
 tile (a 2x2 mesh with (0,0) and (1,1) faulty). The model refuses such a
@@ -409,8 +422,9 @@ past a corner: one that reaches the north-east corner from below, or the
 south-east corner from above, leaves westward, so each chain of forced turns
 ends at the corner where it started. A ring through both boundaries then
 needs a turn back east above the region and another below it. The masks
-forbid every bead turn that could make one, but forced turns of other regions
-can still make them (see Known open case).
+forbid every bead turn that could make one. The forced turns of other regions
+can still make them, so an FB-4 never keeps other regions on both sides (see
+Formation).
 
 Departures from the paper
 -------------------------
@@ -486,6 +500,18 @@ change and fails without it. You can repeat a search with
        figure-of-eight round the region through its two right boundaries, at
        the initial beads.
      - The FB-4 masks of the table above (``fb4-open``).
+   * - FB-4 cannot close a ring because of its position (section 4.2), with
+       the masks in place.
+     - FB-8 at (3,0), FB-4 from (0,5) to (4,5) and FB-5 at (4,8) on 6x10.
+       The forced NW on the south side of the FB-5 turns packets back east
+       above the FB-4, the forced EN on the west side of the FB-8 turns them
+       back east below it, and the two right boundaries of the FB-4 join them
+       into a ring at the initial beads. No mask can break the ring, because
+       every restricted turn in it is forced. The same shape was found on
+       16x16 with FB-5s above and below.
+     - The FB-4 is joined with the regions on one side (Formation,
+       ``fb4-shadow``). On 6x10 the region columns above it are disabled and
+       34 tiles stay enabled instead of 53.
 
 Proofs
 ------
@@ -582,16 +608,12 @@ the command line::
 Known open case
 ---------------
 
-An FB-4 can still close a ring when other regions lie above and below it in
-the columns up to its east column. On 6x10 with (3,0), (0,5), (2,5), (4,5)
-and (4,8) faulty (an FB-8, an FB-4 spanning columns 0 to 4 and an FB-5), the
-forced NW on the south side of the FB-5 turns packets back east above the
-FB-4, the forced EN on the west side of the FB-8 turns them back east below
-it, and the two right boundaries of the FB-4 join them into a ring at the
-initial beads. The seeded 16x16 run found the same shape with FB-5s above and
-below. No rule of this document removes it yet, and
-``test_west_edge_shadow_ring`` holds the case as an expected failure. Every
-other pattern that the runs above checked is deadlock-free and complete.
+No pattern that the runs above checked fails with the shadow join in place.
+The join is conservative: it looks only at whether other regions' rings lie
+on both sides, and joins where no ring would form too. On 4x9 with (1,1),
+(0,4) and (1,7) faulty the regions apart are deadlock-free, yet the FB-4 is
+grown to the north edge, and 25 tiles of 36 stay enabled instead of 33. A
+narrower test that still covers every case has not been found.
 
 Harvest patterns
 ----------------

@@ -49,6 +49,7 @@ PAPER_RULES = {
     "fb4-open": "no turn masks around regions on the west edge",
     "fb4-through": "traffic passes straight through the corners of a west-edge region",
     "lbdr-blind": "a neighbor exports a turn whose output is disconnected",
+    "fb4-shadow": "a west-edge region stays apart from regions above and below it",
 }
 
 
@@ -205,12 +206,62 @@ def _partition_side(mesh, box):
     return near if len(near) < len(far) else far
 
 
+def _ring_of_box(mesh, box):
+    """Nodes of the ring one step outside a rectangle, corners included."""
+    x_lo, y_lo, x_hi, y_hi = box
+    nodes = set()
+    for y in range(y_lo - 1, y_hi + 2):
+        for x in range(x_lo - 1, x_hi + 2):
+            inside = x_lo <= x <= x_hi and y_lo <= y <= y_hi
+            if not inside and 0 <= x < mesh.cols and 0 <= y < mesh.rows:
+                nodes.add(mesh.index(x, y))
+    return nodes
+
+
+def _shadow_runs(mesh, disabled, box, step):
+    """Runs of a west-edge region above (step +1) or below (step -1) it.
+
+    Returns the nodes of the runs in the region columns and in the east
+    column, each from the north (south) side to the end of its segment.
+    """
+    x_lo, y_lo, x_hi, y_hi = box
+    start = y_hi + 1 if step > 0 else y_lo - 1
+    region_columns, east_column = [], []
+    for x in range(x_lo, min(x_hi + 1, mesh.cols - 1) + 1):
+        y = start
+        while 0 <= y < mesh.rows and mesh.index(x, y) not in disabled:
+            (region_columns if x <= x_hi else east_column).append(mesh.index(x, y))
+            y += step
+    return region_columns, east_column
+
+
+def _shadow_join(mesh, disabled):
+    """Nodes to disable for the first west-edge region shadowed on both sides, or None."""
+    boxes = _rectangles(mesh, disabled)
+    for box in boxes:
+        if classify(mesh, *box) != 4:
+            continue
+        others = set().union(*(_ring_of_box(mesh, other) for other in boxes if other != box))
+        runs = {}
+        for step in (1, -1):
+            region_columns, east_column = _shadow_runs(mesh, disabled, box, step)
+            if not others & set(region_columns + east_column):
+                break
+            runs[step] = region_columns
+        else:
+            # Join toward the nearer mesh edge, north on a tie
+            x_lo, y_lo, x_hi, y_hi = box
+            return set(runs[1] if mesh.rows - 1 - y_hi <= y_lo else runs[-1])
+    return None
+
+
 @dataclass
 class Formation:
     """Outcome of one formation.
 
     faulty holds the harvested and retired tiles, absorbed the tiles that the
-    two rules disabled, sacrificed those that the partition rule disabled.
+    two rules and the shadow join disabled (joined lists the latter), and
+    sacrificed those that the partition rule disabled.
     """
 
     mesh: bm.Mesh
@@ -220,35 +271,48 @@ class Formation:
     absorbed: frozenset
     sacrificed: frozenset
     regions: list = field(default_factory=list)
+    joined: frozenset = frozenset()
 
     @property
     def enabled(self):
         return frozenset(node for node in self.mesh.nodes() if node not in self.disabled)
 
 
-def form(mesh, faulty, previous=()):
-    """Regions from faulty tiles, growing a previous disabled set."""
+def form(mesh, faulty, previous=(), paper=()):
+    """Regions from faulty tiles, growing a previous disabled set.
+
+    paper may name fb4-shadow to leave out the shadow join.
+    """
     faulty = frozenset(faulty)
     previous = frozenset(previous)
     disabled = _apply_rules(mesh, faulty | previous)
     sacrificed = set()
+    joined = set()
 
-    # Cut at partitioning rectangles
+    # Cut at partitioning rectangles, then join shadowed west-edge regions
     while True:
+        cut = False
         for box in _rectangles(mesh, disabled):
             side = _partition_side(mesh, box)
             if side is not None:
                 sacrificed.update(node for node in side if node not in disabled)
                 disabled = _apply_rules(mesh, disabled | set(side))
+                cut = True
                 break
-        else:
+        if cut:
+            continue
+        join = None if "fb4-shadow" in paper else _shadow_join(mesh, disabled)
+        if not join:
             break
+        joined.update(join)
+        disabled = _apply_rules(mesh, disabled | join)
     if len(disabled) == mesh.tiles:
         raise ValueError("every tile is disabled")
 
     regions = [Region(*box, classify(mesh, *box)) for box in _rectangles(mesh, disabled)]
     absorbed = frozenset(disabled) - faulty - previous - frozenset(sacrificed)
-    return Formation(mesh, faulty, previous, frozenset(disabled), absorbed, frozenset(sacrificed), regions)
+    return Formation(mesh, faulty, previous, frozenset(disabled), absorbed, frozenset(sacrificed), regions,
+                     frozenset(joined) - faulty - previous - frozenset(sacrificed))
 
 
 # ---------------------------------------------------------------------------
@@ -805,6 +869,24 @@ class RegionMap:
                 bound(r.e, frame.north_ref, frame, "ccw", True)
         return {segment: tuple(value) for segment, value in limits.items()}
 
+    def bead_stops(self):
+        """bead_limit_t of every enabled node as (cw_up, cw_down, ccw_up, ccw_down).
+
+        A stop is set on the node that holds a limit of its segment, never at
+        a plain segment end, so a pin on a segment end reads as a bound.
+        """
+        stops = {}
+        for segment, (cw_low, cw_high, ccw_low, ccw_high) in self.bead_limits().items():
+            for y in segment.rows():
+                node = self.mesh.index(segment.col, y)
+                stops[node] = (
+                    y == cw_high < segment.high,
+                    y == cw_low > segment.low,
+                    y == ccw_high < segment.high,
+                    y == ccw_low > segment.low,
+                )
+        return stops
+
 
 # ---------------------------------------------------------------------------
 # Proofs
@@ -855,7 +937,7 @@ def prove(mesh, faults, paper=(), random_count=3, seed_name=None, region_map=Non
     """Deadlock freedom and reachability of one pattern at its bead states."""
     proof = Proof(tuple(faults))
     if region_map is None:
-        region_map = RegionMap(form(mesh, faults), paper)
+        region_map = RegionMap(form(mesh, faults, paper=paper), paper)
     enabled = region_map.enabled
     proof.records = max((len(found) for found in region_map.records.values()), default=0)
     rng = random.Random(seed_of(seed_name or f"beads-{mesh.cols}x{mesh.rows}-{sorted(faults)}"))
@@ -899,7 +981,7 @@ def _prove_job(job):
 def prove_many(mesh, patterns, paper=(), random_count=3, workers=None):
     """prove() over many patterns in parallel, in pattern order."""
     jobs = [(mesh.cols, mesh.rows, faults, tuple(sorted(paper)), random_count) for faults in patterns]
-    workers = workers or os.cpu_count() or 1
+    workers = workers or int(os.environ.get("BK_MODEL_JOBS", 0)) or os.cpu_count() or 1
     with ProcessPoolExecutor(max_workers=workers) as pool:
         return list(pool.map(_prove_job, jobs, chunksize=max(1, len(jobs) // (workers * 8))))
 
@@ -911,7 +993,7 @@ def find_witness(mesh, max_faults, paper, random_count=3, workers=None):
         patterns = []
         for faults in itertools.combinations(range(mesh.tiles), count):
             try:
-                disabled = form(mesh, faults).disabled
+                disabled = form(mesh, faults, paper=paper).disabled
             except ValueError:
                 continue
             if disabled not in seen:

@@ -249,6 +249,22 @@ def test_initial_beads_and_limits_fb5():
     assert state.cw[mesh.index(5, 0)] == bm.BEAD_HERE and state.ccw[mesh.index(5, 7)] == bm.BEAD_HERE
 
 
+def test_bead_stops_fb5():
+    regions = region_map(8, 8, (4, 3))
+    mesh = regions.mesh
+    stops = regions.bead_stops()
+    expected = {
+        (4, 4): (True, False, False, False),
+        (4, 2): (False, False, False, True),
+        (3, 0): (True, False, False, False),
+        (5, 3): (True, False, False, False),
+        (5, 7): (False, False, False, True),
+    }
+    assert set(stops) == set(regions.enabled)
+    for node, bits in stops.items():
+        assert bits == expected.get(mesh.coord(node), (False,) * 4), mesh.name(node)
+
+
 def test_masks_fb5_columns():
     regions = region_map(8, 8, (4, 3))
 
@@ -352,22 +368,72 @@ def test_departure_witness(rule, faults, kind):
 def test_west_edge_corners_stop_through_traffic():
     # FB-4 at (0,4) between FB-5s at (1,1) and (1,7) in its east column
     mesh = bm.Mesh(4, 9)
+    # The shadow join would merge them, so keep the regions apart
     faults = at(mesh, (1, 1), (0, 4), (1, 7))
-    assert br.prove(mesh, faults).ok
-    failed = br.prove(mesh, faults, paper=["fb4-through"])
+    assert br.prove(mesh, faults, paper=["fb4-shadow"]).ok
+    failed = br.prove(mesh, faults, paper=["fb4-shadow", "fb4-through"])
     print(f"fb4-through: {failed.failure}")
     assert not failed.ok and "cycle" in failed.failure
 
 
-@pytest.mark.xfail(reason="FB-4 with regions above and below its east column, open", strict=True)
-def test_west_edge_shadow_ring():
-    # Forced turns of the regions above and below close a ring through the FB-4
+def test_west_edge_shadow_join():
+    # An FB-8 below and an FB-5 above the FB-4 send traffic back east on both sides
     mesh = bm.Mesh(6, 10)
     faults = at(mesh, (3, 0), (0, 5), (2, 5), (4, 5), (4, 8))
-    regions = br.RegionMap(br.form(mesh, faults))
+    apart = br.form(mesh, faults, paper=["fb4-shadow"])
+    assert boxes(apart) == [(0, 5, 4, 5, 4), (3, 0, 3, 0, 8), (4, 8, 4, 8, 5)]
+    failed = br.prove(mesh, faults, paper=["fb4-shadow"])
+    print(f"fb4-shadow: {failed.failure}")
+    assert not failed.ok and "cycle" in failed.failure
+
+    # Four rows above against five below, so the region columns above are joined
+    formation = br.form(mesh, faults)
+    assert boxes(formation) == [(0, 5, 4, 9, 1), (3, 0, 3, 0, 8)]
+    assert coords(mesh, formation.joined) == sorted([(x, y) for x in range(4) for y in range(6, 10)] + [(4, 6), (4, 7)])
+    assert len(formation.enabled) == 34
+    check(br.RegionMap(formation))
+
+
+def test_west_edge_shadow_join_one_side_only():
+    # A region above the FB-4 alone joins nothing
+    mesh = bm.Mesh(6, 10)
+    formation = br.form(mesh, at(mesh, (0, 5), (2, 5), (4, 5), (4, 8)))
+    assert boxes(formation) == [(0, 5, 4, 5, 4), (4, 8, 4, 8, 5)]
+    assert not formation.joined
+    check(br.RegionMap(formation))
+
+
+# Seeded 16x16 pattern of 25 faults with FB-5s above and below an FB-4
+SHADOW_16X16 = [
+    (1, 0), (12, 2), (2, 3), (1, 6), (2, 6), (3, 6), (7, 6), (7, 7), (8, 7), (10, 8), (0, 9), (2, 9), (3, 9),
+    (8, 9), (12, 9), (13, 9), (0, 11), (2, 11), (4, 11), (14, 12), (15, 12), (3, 14), (4, 14), (12, 15), (15, 15),
+]
+
+
+def test_west_edge_shadow_join_16x16_formation():
+    mesh = bm.Mesh(16, 16)
+    faults = at(mesh, *SHADOW_16X16)
+    apart = br.form(mesh, faults, paper=["fb4-shadow"])
+    assert (0, 9, 4, 11, 4) in boxes(apart)
+    assert (1, 6, 3, 6, 5) in boxes(apart) and (3, 14, 4, 14, 5) in boxes(apart)
+    formation = br.form(mesh, faults)
+    assert (0, 9, 4, 15, 1) in boxes(formation)
+    assert len(formation.enabled) == 183
+
+
+@pytest.mark.exhaustive
+def test_west_edge_shadow_join_16x16(request):
+    run_full(request)
+    mesh = bm.Mesh(16, 16)
+    faults = at(mesh, *SHADOW_16X16)
+    started = time.monotonic()
+    regions = br.RegionMap(br.form(mesh, faults, paper=["fb4-shadow"]))
     ok, witness = bm.check_deadlock_free(mesh, regions.enabled, regions.route_fn(regions.initial_beads()))
-    print(f"west edge shadow: {witness}")
-    assert ok
+    print(f"16x16 shadow apart: {witness}")
+    assert not ok
+    regions = br.RegionMap(br.form(mesh, faults))
+    proof = check_states(regions, ("initial", "every cw"))
+    print(f"16x16 shadow joined: {proof.states} bead states in {time.monotonic() - started:.1f} s")
 
 
 # ---------------------------------------------------------------------------
@@ -378,6 +444,20 @@ def test_west_edge_shadow_ring():
 def check(regions, random_count=3):
     proof = br.prove(regions.mesh, sorted(regions.formation.faulty), region_map=regions, random_count=random_count)
     assert proof.ok, proof.failure
+    return proof
+
+
+def check_states(regions, prefixes):
+    """Proof at the named bead states whose names start with one of prefixes."""
+    proof = br.Proof(tuple(sorted(regions.formation.faulty)))
+    for name, state in br.bead_states(regions, None, 0):
+        if not name.startswith(prefixes):
+            continue
+        route = regions.route_fn(state)
+        for checker in (bm.check_reachable, bm.check_deadlock_free):
+            ok, witness = checker(regions.mesh, regions.enabled, route)
+            assert ok, f"{name}: {witness}"
+        proof.states += 1
     return proof
 
 
