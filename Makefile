@@ -25,7 +25,7 @@ PARAMS_default := COLS=12 ROWS=8 FLIT_W=256 FIFO_DEPTH=4
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep
 
 all: ci
 
@@ -83,6 +83,12 @@ test-model:
 	@$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 	@echo "test: reference model, exhaustive proofs"
 	@$(PYTHON) -m pytest -q -p no:cacheprovider -m exhaustive dv/model
+
+# Seeded fault patterns on every mesh size, outside make ci. SEED repeats a run.
+MODEL_JOBS ?= 4
+model-sweep:
+	@echo "model: fault pattern sweep"
+	@$(PYTHON) dv/model/sweep.py --jobs $(MODEL_JOBS) $(if $(SEED),--seed $(SEED))
 
 test-regs:
 	@echo "test: register header against the register table"

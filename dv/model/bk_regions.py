@@ -918,6 +918,30 @@ def bead_states(region_map, rng, random_count=3):
         yield f"random {index}", bm.BeadState.at_rows(mesh, rows, enabled)
 
 
+def limit_states(region_map):
+    """Initial beads, then every bead at each combination of its limit ends.
+
+    All segments move together, so four placements cover the extremes that
+    the bead controller can reach. Placements equal to an earlier one are
+    left out.
+    """
+    mesh, enabled = region_map.mesh, region_map.enabled
+    limits = region_map.bead_limits()
+    initial = region_map.initial_beads()
+    seen = {tuple((segment, initial.rows_of(segment)) for segment in sorted(limits))}
+    yield "initial", initial
+    for cw_high, ccw_high in itertools.product((False, True), repeat=2):
+        rows = {}
+        for segment, (cw_low, cw_top, ccw_low, ccw_top) in limits.items():
+            rows[segment] = (cw_top if cw_high else cw_low, ccw_top if ccw_high else ccw_low)
+        key = tuple((segment, rows[segment]) for segment in sorted(rows))
+        if key in seen:
+            continue
+        seen.add(key)
+        name = f"every cw at its {'upper' if cw_high else 'lower'} limit, ccw at its {'upper' if ccw_high else 'lower'} limit"
+        yield name, bm.BeadState.at_rows(mesh, rows, enabled)
+
+
 @dataclass
 class Proof:
     """Outcome of the checks of one fault pattern."""

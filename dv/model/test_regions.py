@@ -521,3 +521,43 @@ def test_harvest_patterns_12x8():
 def test_harvest_patterns_12x8_every_bead(request):
     run_full(request)
     prove_harvest(8, full=True)
+
+
+# ---------------------------------------------------------------------------
+# Sweep sample
+# ---------------------------------------------------------------------------
+
+# Fixed patterns drawn once by the sweep, three of them with a shadow join
+SWEEP_SAMPLE = [
+    (4, 4, [(1, 0), (3, 2)]),
+    (4, 4, [(0, 0), (3, 2)]),
+    (5, 5, [(1, 0), (4, 0), (3, 4)]),
+    (5, 5, [(0, 1), (4, 2), (1, 4)]),
+    (5, 5, [(0, 0), (3, 1), (0, 3)]),
+    (6, 6, [(5, 1), (0, 2), (4, 2), (2, 4), (5, 5)]),
+    (6, 6, [(4, 0), (1, 2), (4, 3), (5, 4), (1, 5)]),
+    (6, 6, [(0, 0), (4, 0), (1, 4)]),
+    (6, 10, [(2, 0), (2, 1), (5, 3), (0, 4), (0, 7), (0, 9)]),
+    (6, 10, [(2, 0), (0, 4), (5, 8), (1, 9)]),
+    (6, 10, [(2, 1), (0, 2), (5, 3), (0, 6), (2, 9)]),
+    (8, 8, [(5, 0), (0, 1), (1, 1), (3, 3), (6, 3), (7, 4), (1, 6), (1, 7), (7, 7)]),
+    (8, 8, [(0, 0), (6, 0), (7, 0), (3, 1), (6, 2), (7, 6), (1, 7), (6, 7)]),
+    (8, 8, [(7, 0), (0, 1), (1, 1), (7, 3), (1, 5), (6, 6), (0, 7), (7, 7)]),
+]
+
+
+def test_sweep_sample():
+    import sweep
+
+    started = time.monotonic()
+    joined = 0
+    for cols, rows, faults in SWEEP_SAMPLE:
+        mesh = bm.Mesh(cols, rows)
+        nodes = at(mesh, *faults)
+        outcome, detail, states = sweep.check_pattern(mesh, nodes)
+        joined += bool(br.form(mesh, nodes).joined)
+        print(f"{cols}x{rows} {faults}: {outcome}, {states} bead states {detail}")
+        assert outcome == "ok", f"{cols}x{rows} {faults}: {detail}"
+        assert states >= 2
+    print(f"sweep sample: {len(SWEEP_SAMPLE)} patterns in {time.monotonic() - started:.1f} s")
+    assert joined == 3
