@@ -42,11 +42,11 @@ RECORD_TYPE = 26
 RECORD_VALID = 30
 RECORD_DIGITS = 8
 
-# Fields of a limits.hex word: the rows that the beads of the node's segment
-# may reach, the highest for cw and the lowest for ccw
-LIMIT_CCW_LOW = 0
-LIMIT_CW_HIGH = 4
-LIMIT_DIGITS = 3
+# Bit positions of a bead_limit_t word, as bk_pkg packs it
+LIMIT_CW_STOP_UP = 3
+LIMIT_CW_STOP_DOWN = 2
+LIMIT_CCW_STOP_UP = 1
+LIMIT_CCW_STOP_DOWN = 0
 
 # Second formations: retirements drawn among the enabled tiles of a pattern
 LATER_PATTERNS = 12
@@ -193,6 +193,17 @@ def directed_patterns(mesh):
         ripple.update({at(1, 7): FEED_HARVEST, at(14, 9): FEED_RETIRE, at(1, 11): FEED_HARVEST})
         add("ripple-row", ripple, rows_of(mesh, 5, 15), rows_of(mesh, 12, 15))
 
+    # An FB-4 with regions above and below is joined with the side nearer the edge
+    if (cols, rows) == (5, 5):
+        add("shadow-join", {at(2, 0): FEED_HARVEST, at(0, 2): FEED_HARVEST, at(2, 4): FEED_RETIRE},
+            columns(mesh, 0, 2), ())
+    if (cols, rows) == (6, 10):
+        add("shadow-join", {at(x, y): FEED_HARVEST for x, y in ((3, 0), (0, 5), (2, 5), (4, 5), (4, 8))},
+            {at(x, y) for x in range(5) for y in range(5, 10)} | {at(3, 0)}, ())
+    if (cols, rows) == (12, 8):
+        add("shadow-join", {at(0, 4): FEED_HARVEST, at(2, 6): FEED_RETIRE, at(2, 2): FEED_HARVEST},
+            {at(x, y) for x in range(3) for y in range(2, 8)}, ())
+
     # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
     if (cols, rows) == (12, 8):
         fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}
@@ -289,23 +300,6 @@ def node_word(pattern, node):
     return word
 
 
-def limit_words(pattern):
-    """Highest cw row and lowest ccw row of each enabled node's segment.
-
-    Beads start at the segment ends, cw at the bottom and ccw at the top, and
-    the model bounds each one on the side it moves toward.
-    """
-    mesh = pattern.mesh
-    words = [0] * mesh.tiles
-    for segment, (cw_low, cw_high, ccw_low, ccw_high) in pattern.region_map.bead_limits().items():
-        if cw_low != segment.low or ccw_high != segment.high:
-            raise ValueError(f"{pattern.name}: a bead of column {segment.col} rows {segment.low}.."
-                             f"{segment.high} is bounded away from its starting end")
-        for row in range(segment.low, segment.high + 1):
-            words[mesh.index(segment.col, row)] = (cw_high << LIMIT_CW_HIGH) | (ccw_low << LIMIT_CCW_LOW)
-    return words
-
-
 def record_word(record):
     """region_rec_t of one model record."""
     region = record.region
@@ -321,6 +315,13 @@ def record_word(record):
     if record.ref_row is not None:
         word |= record.ref_row << RECORD_REF_ROW
     return word
+
+
+def limit_word(stops, node):
+    """bead_limit_t of one node, zero for a disabled node."""
+    cw_up, cw_down, ccw_up, ccw_down = stops.get(node, (False,) * 4)
+    return (cw_up << LIMIT_CW_STOP_UP | cw_down << LIMIT_CW_STOP_DOWN
+            | ccw_up << LIMIT_CCW_STOP_UP | ccw_down << LIMIT_CCW_STOP_DOWN)
 
 
 def name_word(name):
@@ -383,7 +384,8 @@ def write_tables(cols, rows, out_dir):
     record_lines = []
     limit_lines = []
     for pattern in patterns:
-        limit_lines.extend(f"{word:0{LIMIT_DIGITS}x}\n" for word in limit_words(pattern))
+        stops = pattern.region_map.bead_stops()
+        limit_lines.extend(f"{limit_word(stops, node):x}\n" for node in mesh.nodes())
         for node in mesh.nodes():
             node_lines.append(f"{node_word(pattern, node):0{NODE_DIGITS}x}\n")
             found = pattern.region_map.records.get(node, []) if node in pattern.formation.enabled else []
@@ -416,9 +418,9 @@ def write_tables(cols, rows, out_dir):
             f"records.hex: {REGION_RECORDS} words per pattern and node, in any order, zero when unused:\n"
             f"  ref_row 3:0, ext_north 4, ext_south 5, pos 9:6 (ring_pos_e), y_hi 13:10, x_hi 17:14,\n"
             f"  y_lo 21:18, x_lo 25:22, type 29:26 (region_type_e), valid 30.\n"
-            f"limits.hex: one {LIMIT_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
-            f"  the lowest row of the ccw bead 3:0 and the highest of the cw bead 7:4 in the\n"
-            f"  node's column segment, zero for a disabled node.\n"
+            f"limits.hex: one digit per pattern and node, line pattern*TILES + node, bead_limit_t:\n"
+            f"  cw_stop_up 3, cw_stop_down 2, ccw_stop_up 1, ccw_stop_down 0, set on the node that\n"
+            f"  holds a limit of its segment only, zero for a disabled node.\n"
             f"A pattern with tiles retired in the second formation gives the status, records, limits\n"
             f"  and beads after it, formed from the disabled set that the boot faults leave.\n"
             f"bounds.txt: per pattern its name, enabled tiles, bisection bound and channel load bound\n"

@@ -46,12 +46,6 @@ module tb_region;
     logic                harvest;
   } expect_node_t;
 
-  // One line of limits.hex
-  typedef struct packed {
-    logic [3:0]         mark;
-    logic [COORD_W-1:0] cw_high;
-    logic [COORD_W-1:0] ccw_low;
-  } expect_limit_t;
 
   // One line of records.hex
   typedef struct packed {
@@ -82,7 +76,7 @@ module tb_region;
   logic           [  8*NAME_CHARS-1:0] name_mem      [                     MAX_PATTERNS];
   expect_node_t                        node_mem      [               MAX_PATTERNS*TILES];
   expect_record_t                      record_mem    [MAX_PATTERNS*TILES*REGION_RECORDS];
-  expect_limit_t                       limit_mem     [               MAX_PATTERNS*TILES];
+  bead_limit_t                         limit_mem     [               MAX_PATTERNS*TILES];
   int unsigned                         pattern_count;
 
   // Mesh of region units
@@ -346,7 +340,7 @@ module tb_region;
     foreach (name_mem[index]) name_mem[index] = '1;
     foreach (node_mem[index]) node_mem[index] = '1;
     foreach (record_mem[index]) record_mem[index] = '1;
-    foreach (limit_mem[index]) limit_mem[index] = '1;
+    foreach (limit_mem[index]) limit_mem[index] = 'x;
     $readmemh({folder, "/summary.hex"}, summary_mem);
     if (summary_mem[1] != COLS || summary_mem[2] != ROWS) begin
       $fatal(1, "tb_region: tables are for %0dx%0d, the mesh is %0dx%0d", summary_mem[1],
@@ -367,7 +361,7 @@ module tb_region;
     $readmemh({folder, "/limits.hex"}, limit_mem, 0, pattern_count * TILES - 1);
     for (int unsigned index = 0; index < pattern_count * TILES; index++) begin
       if (node_mem[index].mark != '0) $fatal(1, "tb_region: status entry %0d missing", index);
-      if (limit_mem[index].mark != '0) $fatal(1, "tb_region: limit entry %0d missing", index);
+      if ($isunknown(limit_mem[index])) $fatal(1, "tb_region: limit entry %0d missing", index);
     end
     for (int unsigned index = 0; index < pattern_count * TILES * REGION_RECORDS; index++) begin
       if (record_mem[index].mark != '0) $fatal(1, "tb_region: record entry %0d missing", index);
@@ -558,34 +552,55 @@ module tb_region;
     end
   endtask
 
-  // Rows that the beads of each segment can reach from their initial ends
-  // through the stops of limit_o: cw up from the bottom until a node stops it
-  // going up, ccw down from the top likewise. A pin also stops the other way,
-  // which only a bead at the segment end would try.
+  // Highest row that the cw bead reaches going up from the bottom of the
+  // segment of rows low..high in column x, and lowest row that the ccw bead
+  // reaches going down from the top, through the stops of one limit set
+  function automatic int unsigned cw_reach(bead_limit_t stops[TILES], int unsigned x,
+                                           int unsigned low, int unsigned high);
+    int unsigned row;
+    row = low;
+    while (row < high && !stops[row*COLS+x].cw_stop_up) row++;
+    return row;
+  endfunction
+
+  function automatic int unsigned ccw_reach(bead_limit_t stops[TILES], int unsigned x,
+                                            int unsigned low, int unsigned high);
+    int unsigned row;
+    row = high;
+    while (row > low && !stops[row*COLS+x].ccw_stop_down) row--;
+    return row;
+  endfunction
+
+  // Bead stops of every enabled node. The model sets a stop only where a limit
+  // is narrower than the segment, while limit_o pins both ways and holds every
+  // limit of a segment, so the rows that each bead reaches from its initial
+  // end are compared, and every stop of the model must be present.
   task automatic check_limits(int unsigned pattern, string when);
+    bead_limit_t want[TILES];
+    for (int unsigned node = 0; node < TILES; node++) want[node] = limit_mem[pattern*TILES+node];
     for (int unsigned node = 0; node < TILES; node++) begin
-      expect_limit_t want;
-      int unsigned   x;
-      int unsigned   low;
-      int unsigned   high;
-      int unsigned   cw_high;
-      int unsigned   ccw_low;
+      int unsigned x;
+      int unsigned low;
+      int unsigned high;
       if (!node_mem[pattern*TILES+node].enabled) continue;
-      want = limit_mem[pattern*TILES+node];
+      if ($isunknown(limits[node])) begin
+        fail($sformatf("%s: node %s limit_o unknown", when, node_name(node)));
+        continue;
+      end
       x    = node % COLS;
       low  = node / COLS;
       high = node / COLS;
       while (low > 0 && node_mem[pattern*TILES+(low-1)*COLS+x].enabled) low--;
       while (high < ROWS - 1 && node_mem[pattern*TILES+(high+1)*COLS+x].enabled) high++;
-      if ($isunknown(limits[node])) begin
-        fail($sformatf("%s: node %s limit_o unknown", when, node_name(node)));
-        continue;
-      end
-      cw_high = low;
-      while (cw_high < high && !limits[cw_high*COLS+x].cw_stop_up) cw_high++;
-      ccw_low = high;
-      while (ccw_low > low && !limits[ccw_low*COLS+x].ccw_stop_down) ccw_low--;
-      if (cw_high != want.cw_high || ccw_low != want.ccw_low) begin
+      if (cw_reach(
+              limits, x, low, high
+          ) != cw_reach(
+              want, x, low, high
+          ) || ccw_reach(
+              limits, x, low, high
+          ) != ccw_reach(
+              want, x, low, high
+          )) begin
         fail($sformatf(
              "%s: node %s in rows %0d..%0d: cw reaches row %0d, ccw row %0d, expected %0d and %0d",
              when,
@@ -594,10 +609,29 @@ module tb_region;
              ),
              low,
              high,
-             cw_high,
-             ccw_low,
-             want.cw_high,
-             want.ccw_low
+             cw_reach(
+                 limits, x, low, high
+             ),
+             ccw_reach(
+                 limits, x, low, high
+             ),
+             cw_reach(
+                 want, x, low, high
+             ),
+             ccw_reach(
+                 want, x, low, high
+             )
+             ));
+      end
+      if ((want[node] & ~limits[node]) != '0) begin
+        fail($sformatf(
+             "%s: node %s limit_o %b lacks a stop of the model, %b",
+             when,
+             node_name(
+                 node
+             ),
+             limits[node],
+             want[node]
              ));
       end
       if (limits[node].cw_stop_down && !limits[node].cw_stop_up
