@@ -348,18 +348,23 @@ before it, must not be offered again after it.
 During boot the block forms its fault regions from the tiles whose
 ``harvest_i`` or ``retire_req_i`` was high at the end of reset. The epoch
 register shows the phases in turn: boot, then formation and cut once or twice,
-then classification, extension, map and resume. Formation disables further
-tiles by the rules of ``routing.rst``, and the cut phase gives up one side of
-a region that cuts the mesh in two. A disabled tile refuses its own packets with
+classification, join and cut, then extension, map and resume. Formation
+disables further tiles by the rules of ``routing.rst``, the cut phase gives up
+one side of a region that cuts the mesh in two, and the join phase with the
+cut after it joins a west-edge region with the regions on one side. When a
+join disables tiles, the phases from formation to the cut after the join
+repeat. A disabled tile refuses its own packets with
 ``ERR_SRC_DISABLED``, every ingress refuses packets addressed to it with
 ``ERR_DST_DISABLED``, and the disabled map used for that check is in force
 from the end of boot. With ``D = (ROWS-1) + (COLS-1)`` and
 ``W = ceil(COLS*ROWS/32)`` the epoch register reads the run phase at most
-``6*COLS*ROWS + 35*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
-(2,093 cycles at the default size), as soon as the root has sent the resume
-command. The bound allows two formation and cut pairs, each pass ending within
-four polls of ``2*D + 4`` cycles after its last change, and the pass bounds
-of the Region phases section of the microarchitecture document. The command
+``6*COLS*ROWS + 45*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
+(2,493 cycles at the default size), plus ``6*COLS*ROWS + 32*(2*D + 4)`` for
+each join round that disables tiles, as soon as the root has sent the resume
+command. The bound allows two formation and cut pairs per round, each pass
+ending within four polls of ``2*D + 4`` cycles after its last change, and the
+pass bounds of the Region phases section of the microarchitecture document.
+There are fewer join rounds than twice the number of regions. The command
 then travels one router a cycle, so a tile's boot ends, its ingress opens and
 its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
@@ -449,7 +454,10 @@ Epoch phases (``EPOCH[3:0]``):
    * - 6
      - Run (injection open)
    * - 9
-     - Cut (partition of the mesh by a region from edge to edge)
+     - Cut (partition of the mesh by a region from edge to edge, and the
+       columns of a join)
+   * - 10
+     - Join (shadow join of west-edge regions)
 
 Values 7 and 8 belong to retirement, which is not built in this release.
 

@@ -200,7 +200,7 @@ bk_region
   node's state will be after the same edge, so a neighbor still sees each
   change one cycle after it is made, and no logic follows the register. In
   ``PHASE_FORM`` only the two formation rules and the box growth run. In
-  ``PHASE_CUT`` only the partition floods run: a node whose component's box
+  ``PHASE_CUT`` only the partition floods and the join floods run: a node whose component's box
   cuts the mesh (north and south edges without west or east, or west and east
   without north or south) floods the smaller side (fewer columns or rows, the
   east or north side on a tie), and every node that a flood reaches becomes
@@ -272,10 +272,13 @@ poll, and ends a pass after two consecutive polls that report every router
 quiet.
 
 Every change of a router is counted by the first poll that reaches it
-afterwards, so the polls of a pass see every change made in it. A router at
-depth ``d`` sees poll ``k`` at ``P(k) + d``. A quiet poll ``k`` therefore
-means that no router changed anything from ``P(k-1) + D`` to ``P(k) - 1``, a
-window of ``D + 4`` cycles common to all routers. The exchange between
+afterwards, so the polls of a pass see every change made in it. Changes of
+records, masks, limits and the join state pass a register first, to keep
+their compare logic off the path into the quiet bit, so a change in the last
+cycle before a poll may be counted by the next one. A router at depth ``d``
+sees poll ``k`` at ``P(k) + d``. A quiet poll ``k`` therefore means that no
+router changed anything from ``P(k-1) + D`` to ``P(k) - 2``, a window of
+``D + 3`` cycles common to all routers. The exchange between
 neighbors is registered at the sender but loaded with the sender's next
 state, so a router's view of its neighbors lags by one cycle, and by two for
 the relayed status of the far neighbor. Because nothing changes anywhere for
@@ -297,6 +300,11 @@ cycles.
        each over the smaller side to the mesh edge.
    * - ``PHASE_CLASS``
      - Ring nodes learn their region's box and type, and their ring position.
+   * - ``PHASE_JOIN``
+     - The shadow join of ``routing.rst`` (Formation): each FB-4 learns
+       whether rings of other regions lie on its runs above and below it, and
+       its corners choose the side to join. The cut pass that follows
+       disables the chosen columns.
    * - ``PHASE_EXTEND``
      - Extensions from the corners of FB-2, FB-5 and FB-8 to M and m, the
        row of M or m sent back along them, the turn mask runs and the bead
@@ -314,7 +322,32 @@ pass reported a change, it runs the pair again, otherwise it goes on to
 starts after the boxes have stopped growing. No router needs to know when
 that is.
 
-The pair runs at most twice. Every cutting region floods in the first cut
+After ``PHASE_CLASS`` the root runs a ``PHASE_JOIN`` pass and another
+``PHASE_CUT`` pass, in which the join floods run. When that cut pass reported
+a change, formation starts again with a ``PHASE_FORM`` pass, otherwise the
+root goes on to ``PHASE_EXTEND``. Records, masks, limits and the join state
+are cleared in every ``PHASE_FORM``.
+
+In ``PHASE_JOIN`` a ring node passes along its column segment, toward both
+ends, whether any ring lies beyond it. Each north side node of an FB-4 ORs
+what comes from above with whether it is on another ring itself, and passes
+the result east along the side row to the north-east corner, which adds its
+own column. The south side row does the same toward the south-east corner.
+The corners exchange their findings along the east column and decide alike:
+with rings on both sides, the north-east corner sends the decision west along
+the north side row when the region has no more rows above it than below it,
+and the south-east corner along the south side row otherwise. In the next
+``PHASE_CUT`` each chosen side node disables itself and floods away from the
+region to the end of its column segment. A node that was disabled before
+passes no flood on. Every FB-4 decides at once, where the reference model
+joins one region at a time.
+
+Each join round either merges the joined region with the region whose ring
+ended a run, or takes it to the north or south edge, where it has no runs
+any more. There are therefore fewer join rounds than twice the number of
+regions, and ``tb_region`` fails a formation that needs more than four.
+
+The form and cut pair runs at most twice in a row. Every cutting region floods in the first cut
 pass, and each flood covers a whole side up to the mesh edge, which the next
 formation pass joins to the cutting region. Every node that a rule disables
 after a cut joins the component of a flooded side too, because a rule that
@@ -345,6 +378,10 @@ command leaves the root. ``T`` is ``COLS*ROWS``.
      - ``D + 3``
      - A side node learns its region in one cycle and a corner from the side
        node beside it in the next.
+   * - ``PHASE_JOIN``
+     - ``D + 2*ROWS + 2*COLS + 4``
+     - The rings gather along a column, the findings along a side row and
+       the east column, and the decision goes back along the side row.
    * - ``PHASE_EXTEND``
      - ``D + 3*ROWS + 3``
      - A probe walks down or up a column, the answer walks back, and the mask

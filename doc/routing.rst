@@ -51,7 +51,11 @@ the ring of another region, the region columns of the north runs are
 disabled if the FB-4 has no more rows above it than below it, and those of
 the south runs otherwise. The east column is never disabled by this rule.
 The tiles are reported as absorbed, the rules run again, and the check
-repeats until no FB-4 has other regions on both sides. The reason is given
+repeats until no FB-4 has other regions on both sides. The routers decide every
+shadowed FB-4 at once in a join phase, and disable the chosen columns in the
+cut phase after it. Where two shadowed FB-4s lie in one column segment's
+reach of each other, deciding them at once can join other columns than the
+one-at-a-time order, and the tests have no such pattern. The reason is given
 under Departures from the paper.
 
 A recompute starts from the previous disabled set plus the new faults, so the

@@ -238,8 +238,9 @@ module bk_epoch
     tree_down_i.cmd == TREE_PHASE |->
       (phase_q == PHASE_BOOT && phase_d == PHASE_FORM)
       || (phase_q == PHASE_FORM && phase_d == PHASE_CUT)
-      || (phase_q == PHASE_CUT && phase_d inside {PHASE_FORM, PHASE_CLASS})
-      || (phase_q == PHASE_CLASS && phase_d == PHASE_EXTEND)
+      || (phase_q == PHASE_CUT && phase_d inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND})
+      || (phase_q == PHASE_CLASS && phase_d == PHASE_JOIN)
+      || (phase_q == PHASE_JOIN && phase_d == PHASE_CUT)
       || (phase_q == PHASE_EXTEND && phase_d == PHASE_MAP))
   else $error("bk_epoch: phase %0d follows phase %0d", tree_down_i.arg, phase_q);
 
@@ -249,7 +250,7 @@ module bk_epoch
 
   a_poll_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    poll |-> phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND})
+    poll |-> phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND})
   else $error("bk_epoch: poll in phase %0d", phase_q);
 
   a_poll_spacing :

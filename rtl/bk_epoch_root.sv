@@ -87,6 +87,8 @@ module bk_epoch_root
   logic                              poll_read;
   logic                              pass_changed_q;
   logic                              pass_changed_d;
+  logic                              joined_q;
+  logic                              joined_d;
   logic         [        STEP_W-1:0] step_q;
   logic         [        STEP_W-1:0] step_d;
   logic         [  WORD_INDEX_W-1:0] word_q;
@@ -115,13 +117,16 @@ module bk_epoch_root
   logic         [    APB_DATA_W-1:0] prdata_q;
 
   // Next boot phase. A cut pass that changed anything is followed by another
-  // formation pass, because the sacrificed tiles grow the regions again.
-  function automatic epoch_phase_e next_phase(input epoch_phase_e phase, input logic cut_made);
+  // formation pass, because the sacrificed or joined tiles grow the regions
+  // again. The cut pass after a join pass disables the joined columns.
+  function automatic epoch_phase_e next_phase(input epoch_phase_e phase, input logic cut_made,
+                                              input logic after_join);
     case (phase)
       PHASE_BOOT:   return PHASE_FORM;
       PHASE_FORM:   return PHASE_CUT;
-      PHASE_CUT:    return cut_made ? PHASE_FORM : PHASE_CLASS;
-      PHASE_CLASS:  return PHASE_EXTEND;
+      PHASE_CUT:    return cut_made ? PHASE_FORM : after_join ? PHASE_EXTEND : PHASE_CLASS;
+      PHASE_CLASS:  return PHASE_JOIN;
+      PHASE_JOIN:   return PHASE_CUT;
       PHASE_EXTEND: return PHASE_MAP;
       PHASE_MAP:    return PHASE_RESUME;
       default:      return PHASE_RUN;
@@ -143,6 +148,8 @@ module bk_epoch_root
   assign quiet_polls = (pending_q && tree_up_i.stable) ? quiet_polls_q + 2'd1 : 2'd0;
   assign pass_changed_d = (phase_d != phase_q) ? 1'b0
                         : pass_changed_q || (poll_read && !tree_up_i.stable);
+  assign joined_d = (phase_d != phase_q && phase_q inside {PHASE_JOIN, PHASE_CUT})
+                  ? phase_q == PHASE_JOIN : joined_q;
 
   always_comb begin
     phase_d       = phase_q;
@@ -169,10 +176,10 @@ module bk_epoch_root
       end
 
       // Poll until two polls in a row find every router quiet
-      PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND: begin
+      PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND: begin
         if (gap_q == '0) begin
           if (quiet_polls == 2'd2) begin
-            phase_d = next_phase(phase_q, pass_changed_q);
+            phase_d = next_phase(phase_q, pass_changed_q, joined_q);
           end else begin
             tree_down_d.cmd = TREE_POLL;
             gap_d           = GAP_W'(POLL_GAP - 1);
@@ -222,7 +229,8 @@ module bk_epoch_root
       quiet_polls_d = '0;
       step_d        = '0;
       word_d        = '0;
-      if (phase_d inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP}) begin
+      if (phase_d inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND, PHASE_MAP})
+      begin
         tree_down_d = phase_command(phase_d);
       end
     end
@@ -243,6 +251,7 @@ module bk_epoch_root
       pending_q      <= 1'b0;
       quiet_polls_q  <= '0;
       pass_changed_q <= 1'b0;
+      joined_q       <= 1'b0;
       step_q         <= '0;
       word_q         <= '0;
       gather_q       <= '0;
@@ -256,6 +265,7 @@ module bk_epoch_root
       pending_q      <= pending_d;
       quiet_polls_q  <= quiet_polls_d;
       pass_changed_q <= pass_changed_d;
+      joined_q       <= joined_d;
       step_q         <= step_d;
       word_q         <= word_d;
       gather_q       <= gather_d;
@@ -419,14 +429,14 @@ module bk_epoch_root
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
       phase_q
   ) |-> phase_q == next_phase(
-      $past(phase_q), $past(pass_changed_q)
+      $past(phase_q), $past(pass_changed_q), $past(joined_q)
   ))
   else $error("bk_epoch_root: phase %0d follows phase %0d", phase_q, $past(phase_q));
 
   a_phase_announced :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
       phase_q
-  ) && phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP} |->
+  ) && phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND, PHASE_MAP} |->
       tree_down_o.cmd == TREE_PHASE && tree_down_o.arg == 8'(phase_q))
   else $error("bk_epoch_root: phase %0d entered without its command", phase_q);
 
@@ -435,7 +445,7 @@ module bk_epoch_root
       phase_q
   ) && $past(
       phase_q
-  ) inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND} |-> $past(
+  ) inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND} |-> $past(
       pending_q && tree_up_i.stable && quiet_polls_q == 2'd1
   ))
   else $error("bk_epoch_root: phase %0d left without two quiet polls", $past(phase_q));
@@ -447,7 +457,8 @@ module bk_epoch_root
 
   a_poll_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tree_down_o.cmd == TREE_POLL |-> phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND})
+    tree_down_o.cmd == TREE_POLL |->
+      phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND})
   else $error("bk_epoch_root: poll sent in phase %0d", phase_q);
 
   a_poll_spacing :

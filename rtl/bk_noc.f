@@ -8,6 +8,7 @@ bk_xbar_out.sv
 bk_turn_ctl.sv
 bk_region.sv
 bk_region_ring.sv
+bk_region_join.sv
 bk_ingress.sv
 bk_epoch.sv
 bk_epoch_root.sv

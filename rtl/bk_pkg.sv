@@ -78,8 +78,16 @@ package bk_pkg;
   // component box while it is disabled, else its side region toward east and
   // west and the probed region toward north and south. mask_run and mask_stop
   // carry the turn-mask runs that continue into the receiver, each up to and
-  // including its stop row.
+  // including its stop row. The join bits carry the shadow join of a west-edge
+  // region: a ring beyond the sender along the column, the ring found so far
+  // along a side row, a corner's finding along the east column, the decision
+  // back along the side row, and the disabling of a joined column.
   typedef struct packed {
+    logic                              join_ring;
+    logic                              join_row;
+    logic                              join_total;
+    logic                              join_side;
+    logic                              join_flood;
     logic                              relay;
     logic                              sacrifice;
     logic                              ring;
@@ -273,7 +281,8 @@ package bk_pkg;
     PHASE_RUN    = 4'd6,
     PHASE_PAUSE  = 4'd7,
     PHASE_DRAIN  = 4'd8,
-    PHASE_CUT    = 4'd9
+    PHASE_CUT    = 4'd9,
+    PHASE_JOIN   = 4'd10
   } epoch_phase_e;
 
   // APB map

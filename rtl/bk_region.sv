@@ -77,6 +77,10 @@ module bk_region
 
   logic                        forming;
   logic                        cutting;
+  logic                        joining;
+  logic                        join_disable;
+  logic                        join_change;
+  region_side_t [NUM_DIRS-1:0] join_next;
   logic                        recompute;
   logic                        retiring;
   logic         [NUM_DIRS-1:0] nbr_disabled;
@@ -97,6 +101,7 @@ module bk_region
   logic                        south_smaller;
   logic         [NUM_DIRS-1:0] cut_dir;
   logic                        ring_change;
+  logic                        late_change_q;
   region_side_t [NUM_DIRS-1:0] ring_next;
   region_side_t [NUM_DIRS-1:0] rside_d;
   region_side_t [NUM_DIRS-1:0] rside_q;
@@ -130,6 +135,7 @@ module bk_region
   // PHASE_CUT, which the root enters only once the boxes have stopped growing
   assign forming            = phase_i == PHASE_FORM;
   assign cutting            = phase_i == PHASE_CUT;
+  assign joining            = phase_i == PHASE_JOIN;
 
   // A formation after the run phase starts from the disabled set it leaves and
   // adds the tiles whose retirement this epoch has taken
@@ -226,7 +232,7 @@ module bk_region
         flood_d = '0;
       end
     end else if (cutting) begin
-      disabled_d   = disabled_q || flooded;
+      disabled_d   = disabled_q || flooded || join_disable;
       sacrificed_d = sacrificed_q || (!disabled_q && flooded);
       for (int dir = 0; dir < NUM_DIRS; dir++) begin
         flood_d[dir] = flood_q[dir] || flood_in[opposite(dir)] || cut_dir[dir];
@@ -247,43 +253,47 @@ module bk_region
   // Pulse the bead load on entering the map phase
   assign bead_init_d = phase_i == PHASE_MAP && phase_q != PHASE_MAP;
 
-  // Keep a change until the next poll has seen it
+  // Keep a change until the next poll has seen it. The ring and join changes
+  // arrive a cycle late through a register, to keep their compare trees off
+  // the path into changed_q, so a poll may count them one window later.
   assign changed_d = (disabled_d != disabled_q) || (box_d != box_q) || (flood_d != flood_q)
-                  || (relay_d != relay_q) || ring_change || (changed_q && !poll_i);
+                  || (relay_d != relay_q) || late_change_q || (changed_q && !poll_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sampled_q    <= 1'b0;
-      harvested_q  <= 1'b0;
-      retired_q    <= 1'b0;
-      disabled_q   <= 1'b0;
-      sacrificed_q <= 1'b0;
-      alive_q      <= 1'b0;
-      box_q        <= '0;
-      relay_q      <= '0;
-      flood_q      <= '0;
-      phase_q      <= PHASE_BOOT;
-      changed_q    <= 1'b1;
-      conn_q       <= '0;
-      settle_q     <= '0;
-      bead_init_q  <= 1'b0;
-      ready_q      <= 1'b0;
+      sampled_q     <= 1'b0;
+      harvested_q   <= 1'b0;
+      retired_q     <= 1'b0;
+      disabled_q    <= 1'b0;
+      sacrificed_q  <= 1'b0;
+      alive_q       <= 1'b0;
+      box_q         <= '0;
+      relay_q       <= '0;
+      flood_q       <= '0;
+      phase_q       <= PHASE_BOOT;
+      changed_q     <= 1'b1;
+      late_change_q <= 1'b0;
+      conn_q        <= '0;
+      settle_q      <= '0;
+      bead_init_q   <= 1'b0;
+      ready_q       <= 1'b0;
     end else begin
-      sampled_q    <= sampled_d;
-      harvested_q  <= harvested_d;
-      retired_q    <= retired_d;
-      disabled_q   <= disabled_d;
-      sacrificed_q <= sacrificed_d;
-      alive_q      <= alive_d;
-      box_q        <= box_d;
-      relay_q      <= relay_d;
-      flood_q      <= flood_d;
-      phase_q      <= phase_i;
-      changed_q    <= changed_d;
-      conn_q       <= conn_d;
-      settle_q     <= settle_d;
-      bead_init_q  <= bead_init_d;
-      ready_q      <= ready_d;
+      sampled_q     <= sampled_d;
+      harvested_q   <= harvested_d;
+      retired_q     <= retired_d;
+      disabled_q    <= disabled_d;
+      sacrificed_q  <= sacrificed_d;
+      alive_q       <= alive_d;
+      box_q         <= box_d;
+      relay_q       <= relay_d;
+      flood_q       <= flood_d;
+      phase_q       <= phase_i;
+      changed_q     <= changed_d;
+      late_change_q <= ring_change || join_change;
+      conn_q        <= conn_d;
+      settle_q      <= settle_d;
+      bead_init_q   <= bead_init_d;
+      ready_q       <= ready_d;
     end
   end
 
@@ -308,14 +318,39 @@ module bk_region
     .change_o      (ring_change)
   );
 
+  // Join west-edge regions shadowed on both sides
+  bk_region_join #(
+    .COLS(COLS),
+    .ROWS(ROWS)
+  ) u_join (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .coord_i       (coord_i),
+    .clear_i       (forming),
+    .join_i        (joining),
+    .cut_i         (cutting),
+    .enabled_i     (status_o.enabled),
+    .nbr_disabled_i(nbr_disabled),
+    .rside_i       (rside_i),
+    .rec_i         (rec_o),
+    .rside_next_o  (join_next),
+    .disable_o     (join_disable),
+    .change_o      (join_change)
+  );
+
   // Register the exchange with the values the state takes at this edge, so
   // that every sideband bit leaves a register and a neighbor still sees each
   // change one cycle after it is made
   always_comb begin
     for (int dir = 0; dir < NUM_DIRS; dir++) begin
-      rside_d[dir]           = ring_next[dir];
-      rside_d[dir].relay     = relay_d[opposite(dir)];
-      rside_d[dir].sacrifice = flood_d[dir];
+      rside_d[dir]            = ring_next[dir];
+      rside_d[dir].join_ring  = join_next[dir].join_ring;
+      rside_d[dir].join_row   = join_next[dir].join_row;
+      rside_d[dir].join_total = join_next[dir].join_total;
+      rside_d[dir].join_side  = join_next[dir].join_side;
+      rside_d[dir].join_flood = join_next[dir].join_flood;
+      rside_d[dir].relay      = relay_d[opposite(dir)];
+      rside_d[dir].sacrifice  = flood_d[dir];
       if (disabled_d) begin
         rside_d[dir].low  = box_d.low;
         rside_d[dir].high = box_d.high;

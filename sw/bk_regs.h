@@ -52,6 +52,7 @@
 #define BK_PHASE_RESUME        5u
 #define BK_PHASE_RUN           6u
 #define BK_PHASE_CUT           9u
+#define BK_PHASE_JOIN          10u
 
 /* Error response codes */
 #define BK_ERR_DST_OUTSIDE     1u

@@ -620,7 +620,7 @@ module tb_perf
   // Main sequence
   initial begin
     longint unsigned boot_limit;
-    boot_limit = 6 * TILES + 35 * (2 * ((COLS - 1) + (ROWS - 1)) + 4)
+    boot_limit = 12 * TILES + 77 * (2 * ((COLS - 1) + (ROWS - 1)) + 4)
                + ((TILES + 31) / 32) * (2 * ((COLS - 1) + (ROWS - 1)) + 3)
                + ((COLS - 1) + (ROWS - 1)) + 7;
     rst_n = 1'b0;

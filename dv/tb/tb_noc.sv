@@ -14,7 +14,8 @@ module tb_noc
   localparam int unsigned TILES = COLS * ROWS;
   localparam int unsigned TREE_DEPTH = (ROWS - 1) + (COLS - 1);
   localparam int unsigned MAP_WORDS = (TILES + 31) / 32;
-  localparam longint unsigned BOOT_LIMIT = 6 * TILES + 35 * (2 * TREE_DEPTH + 4)
+  // Boot bound with one join round, which no pattern of the tests exceeds
+  localparam longint unsigned BOOT_LIMIT = 12 * TILES + 77 * (2 * TREE_DEPTH + 4)
                                          + MAP_WORDS * (2 * TREE_DEPTH + 3);
   localparam int unsigned CLOCK_HALF = 5;
 
@@ -29,6 +30,7 @@ module tb_noc
   localparam logic [3:0] PHASE_RESUME_VALUE = 4'd5;
   localparam logic [3:0] PHASE_RUN_VALUE = 4'd6;
   localparam logic [3:0] PHASE_CUT_VALUE = 4'd9;
+  localparam logic [3:0] PHASE_JOIN_VALUE = 4'd10;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -285,7 +287,8 @@ module tb_noc
         env.fail($sformatf("first access after reset reads phase %0d, expected boot", epoch[3:0]));
       end
       if (epoch[3:0] == PHASE_RUN_VALUE) break;
-      if (epoch[3:0] > PHASE_RESUME_VALUE && epoch[3:0] != PHASE_CUT_VALUE) begin
+      if (epoch[3:0] > PHASE_RESUME_VALUE
+          && !(epoch[3:0] inside {PHASE_CUT_VALUE, PHASE_JOIN_VALUE})) begin
         env.fail($sformatf("phase %0d during boot", epoch[3:0]));
       end
       last_boot_read = env.cycle;

@@ -27,6 +27,11 @@ module tb_region;
   localparam int unsigned LAST_CUT = DEPTH + ((COLS > ROWS) ? COLS : ROWS) + 1;
   localparam int unsigned LAST_CLASS = DEPTH + 3;
   localparam int unsigned LAST_EXTEND = DEPTH + 3 * ROWS + 3;
+  localparam int unsigned LAST_JOIN = DEPTH + 2 * ROWS + 2 * COLS + 4;
+
+  // Each join round merges a region with another or moves it off the west
+  // edge family, so the rounds are few
+  localparam int unsigned MAX_JOINS = 4;
 
   // One line of status.hex
   typedef struct packed {
@@ -384,6 +389,7 @@ module tb_region;
       PHASE_FORM:  last = LAST_FORM;
       PHASE_CUT:   last = LAST_CUT;
       PHASE_CLASS: last = LAST_CLASS;
+      PHASE_JOIN:  last = LAST_JOIN;
       default:     last = LAST_EXTEND;
     endcase
     return (max_polls != 0) ? max_polls : last / POLL_GAP + 4;
@@ -699,12 +705,29 @@ module tb_region;
   // Form, classify, extend, load the beads and resume, checking the status
   // once formation is done when asked to
   task automatic run_epoch(int unsigned pattern, logic check, output logic done);
-    logic changed;
-    run_formation(done);
-    if (!done) return;
-    if (check) check_status(pattern, "after PHASE_CUT");
-    run_phase(PHASE_CLASS, done, changed);
-    if (!done) return;
+    logic        changed;
+    int unsigned joins;
+    joins = 0;
+    do begin
+      run_formation(done);
+      if (!done) return;
+      run_phase(PHASE_CLASS, done, changed);
+      if (!done) return;
+      run_phase(PHASE_JOIN, done, changed);
+      if (!done) return;
+      run_phase(PHASE_CUT, done, changed);
+      if (!done) return;
+      if (changed) begin
+        joins++;
+        $display("tb_region:   join round %0d", joins);
+        if (joins > MAX_JOINS) begin
+          fail($sformatf("still joining after %0d rounds", MAX_JOINS));
+          done = 1'b0;
+          return;
+        end
+      end
+    end while (changed);
+    if (check) check_status(pattern, "after PHASE_JOIN");
     run_phase(PHASE_EXTEND, done, changed);
     if (!done) return;
     if (check) check_records(pattern, "after PHASE_EXTEND");
