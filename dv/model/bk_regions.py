@@ -315,6 +315,21 @@ def form(mesh, faulty, previous=(), paper=()):
                      frozenset(joined) - faulty - previous - frozenset(sacrificed))
 
 
+def retire(formation, retirements, paper=()):
+    """Formation of an epoch: the previous disabled set plus new retirements.
+
+    The disabled set only grows, so a side that the partition rule gave up
+    stays given up even where a fresh formation of every fault would now
+    give up the other side.
+    """
+    return form(formation.mesh, formation.faulty | frozenset(retirements), formation.disabled, paper)
+
+
+def fresh(formation):
+    """Formation of the same faults from an empty disabled set, as after a reset."""
+    return form(formation.mesh, formation.faulty)
+
+
 # ---------------------------------------------------------------------------
 # Detour rules
 # ---------------------------------------------------------------------------

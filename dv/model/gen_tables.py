@@ -271,19 +271,20 @@ def region_node_words(region_map, state, node):
     return word, status
 
 
-def write_region_tables(cols, rows, out_dir, faults=None, name=None):
+def write_region_tables(cols, rows, out_dir, faults=None, name=None, pattern=None, command=None):
     mesh = bk_model.Mesh(cols, rows)
     started = time.monotonic()
     slots = region_records()
-    pattern = find_pattern(mesh, faults, name)
+    if pattern is None:
+        pattern = find_pattern(mesh, faults, name)
     region_map = pattern.region_map
     enabled = region_map.enabled
     state = region_map.initial_beads()
     print(f"gen_tables: {cols}x{rows} mesh, {pattern.describe()}")
     print(f"gen_tables: {len(enabled)} enabled, {len(region_map.masks)} nodes with turn masks")
 
-    # Note a formation that differs from the one of the routing specification
-    specified = bk_regions.form(mesh, pattern.formation.faulty).disabled
+    # Note a boot formation that differs from the one of the routing specification
+    specified = bk_regions.form(mesh, pattern.formation.faulty, pattern.formation.previous).disabled
     if specified != pattern.formation.disabled:
         print(f"gen_tables: note, the enabled-tile partition rule disables "
               f"{sorted(mesh.name(node) for node in specified)} instead")
@@ -341,8 +342,9 @@ def write_region_tables(cols, rows, out_dir, faults=None, name=None):
     for file_name, values, digits in files:
         with open(os.path.join(out_dir, file_name), "w", encoding="ascii") as handle:
             handle.writelines(f"{value:0{digits}x}\n" for value in values)
-    option = f"--faults '{faults}'" if faults is not None else f"--pattern {name}"
-    command = f"dv/model/gen_tables.py --cols {cols} --rows {rows} {option}"
+    if command is None:
+        option = f"--faults '{faults}'" if faults is not None else f"--pattern {name}"
+        command = f"dv/model/gen_tables.py --cols {cols} --rows {rows} {option}"
     with open(os.path.join(out_dir, "legal.txt"), "w", encoding="ascii") as txt_file:
         txt_file.write(
             f"Legal output sets of a {cols}x{rows} Bukavu-NoC mesh with fault regions, beads at their\n"

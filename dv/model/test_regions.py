@@ -106,11 +106,37 @@ def test_recompute_is_monotone():
     boot = br.form(mesh, at(mesh, (5, 0), (5, 2), (5, 4), (5, 6), (5, 7)))
     assert boxes(boot) == [(0, 0, 5, 7, 4)]
     assert len(boot.sacrificed) == 40
-    later = br.form(mesh, set(boot.faulty) | set(at(mesh, (6, 3))), boot.disabled)
+    later = br.retire(boot, at(mesh, (6, 3)))
     assert later.disabled >= boot.disabled
     assert boxes(later) == [(0, 0, 6, 7, 4)]
     assert len(later.enabled) == 40
     check(br.RegionMap(later))
+
+    # A fresh formation ties 40 against 40 and gives up the east side instead
+    fresh = br.fresh(later)
+    assert boxes(fresh) == [(5, 0, 11, 7, 6)]
+    assert len(fresh.enabled) == 40
+    assert fresh.enabled.isdisjoint(later.enabled)
+
+
+def test_retire_matches_fresh_formation_5x5():
+    # Every boot pattern of up to two faults, then every single retirement
+    mesh = bm.Mesh(5, 5)
+    started = time.monotonic()
+    epochs = differ = 0
+    for faults in br.distinct_patterns(mesh, 2):
+        boot = br.form(mesh, faults)
+        for tile in sorted(boot.enabled):
+            try:
+                later = br.retire(boot, [tile])
+            except ValueError:
+                continue
+            epochs += 1
+            assert later.disabled >= boot.disabled
+            differ += br.fresh(later).disabled != later.disabled
+    print(f"5x5 retirements: {epochs} epochs, {differ} differ from a fresh formation, "
+          f"{time.monotonic() - started:.1f} s")
+    assert epochs > 5000 and differ == 0
 
 
 def test_every_tile_disabled_is_refused():
@@ -561,3 +587,66 @@ def test_sweep_sample():
         assert states >= 2
     print(f"sweep sample: {len(SWEEP_SAMPLE)} patterns in {time.monotonic() - started:.1f} s")
     assert joined == 3
+
+
+# ---------------------------------------------------------------------------
+# Region tables of epochs
+# ---------------------------------------------------------------------------
+
+
+def read_lines(path):
+    return [int(line, 16) for line in path.read_text().split()]
+
+
+def test_region_tables_epochs(tmp_path):
+    import gen_region_tables as grt
+
+    # Finding 8: boot fills column 5 and gives up columns 0-4, then (6,3) retires
+    out = tmp_path / "finding8"
+    assert grt.main(["--cols", "12", "--rows", "8", "--boot", "finding8-columns", "--retire", "6,3", "--out", str(out)]) == 0
+    mesh = bm.Mesh(12, 8)
+    assert read_lines(out / "summary.hex") == [2, 12, 8, REGION_RECORDS]
+    status = read_lines(out / "status.hex")
+    limits = read_lines(out / "limits.hex")
+    assert len(status) == len(limits) == 2 * mesh.tiles
+
+    def word(epoch, x, y):
+        return status[epoch * mesh.tiles + mesh.index(x, y)]
+
+    enabled, sacrificed, retire_req, retired = 1 << grt.NODE_ENABLED, 1 << grt.NODE_SACRIFICED, 2, 1 << grt.NODE_RETIRED
+    assert word(0, 0, 0) & (enabled | sacrificed) == sacrificed
+    assert word(1, 0, 0) & (enabled | sacrificed) == sacrificed
+    assert word(0, 6, 3) & (enabled | retire_req) == enabled
+    assert word(1, 6, 3) & (enabled | retire_req | retired) == retire_req | retired
+    assert word(1, 6, 0) & enabled == 0 and word(1, 7, 0) & enabled == enabled
+
+    # Each epoch's top-level tables follow the monotone formation
+    boot = br.form(mesh, at(mesh, (5, 0), (5, 2), (5, 4), (5, 6), (5, 7)))
+    for epoch, formation in enumerate((boot, br.retire(boot, at(mesh, (6, 3))))):
+        regions = br.RegionMap(formation)
+        assert read_lines(out / f"epoch{epoch}" / "legal.hex") == regions.legal_table(regions.initial_beads())
+        stops = regions.bead_stops()
+        expected = [grt.limit_word(stops, node) for node in mesh.nodes()]
+        assert read_lines(out / f"epoch{epoch}" / "limits.hex") == expected
+        assert limits[epoch * mesh.tiles:(epoch + 1) * mesh.tiles] == expected
+
+
+def test_region_tables_limits(tmp_path):
+    import gen_region_tables as grt
+
+    # The FB-5 of finding 1 on 8x8: five nodes hold a limit
+    out = tmp_path / "limits"
+    assert grt.main(["--cols", "8", "--rows", "8", "--out", str(out)]) == 0
+    mesh = bm.Mesh(8, 8)
+    names = [bytes.fromhex(line).lstrip(b"\0").decode() for line in (out / "names.hex").read_text().split()]
+    index = names.index("finding1")
+    limits = read_lines(out / "limits.hex")[index * mesh.tiles:(index + 1) * mesh.tiles]
+    expected = {(4, 4): 0x8, (4, 2): 0x1, (3, 0): 0x8, (5, 3): 0x8, (5, 7): 0x1}
+    assert {mesh.coord(node): word for node, word in enumerate(limits) if word} == expected
+
+
+def test_region_tables_reject_retire_without_boot(tmp_path):
+    import gen_region_tables as grt
+
+    assert grt.main(["--cols", "4", "--rows", "4", "--retire", "1,1", "--out", str(tmp_path)]) == 2
+    assert grt.main(["--cols", "4", "--rows", "4", "--boot", "9,9", "--out", str(tmp_path)]) == 2
