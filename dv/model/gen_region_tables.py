@@ -215,6 +215,21 @@ def directed_patterns(mesh):
         add("shadow-join", {at(0, 4): FEED_HARVEST, at(2, 6): FEED_RETIRE, at(2, 2): FEED_HARVEST},
             {at(x, y) for x in range(3) for y in range(2, 8)}, ())
 
+    # Seeded patterns of 25 faults that need the shadow join, the first four found
+    if (cols, rows) == (16, 16):
+        index = kept = 0
+        while kept < 4 and index < 200:
+            name = f"join-16x16-{index}"
+            index += 1
+            faults = br.harvest_pattern(name, mesh, 25)
+            try:
+                formation = br.form(mesh, faults)
+            except ValueError:
+                continue
+            if formation.joined:
+                add(name, {node: FEED_HARVEST for node in faults})
+                kept += 1
+
     # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
     if (cols, rows) == (12, 8):
         fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}
