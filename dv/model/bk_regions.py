@@ -801,6 +801,22 @@ class RegionMap:
         self._static[key] = entry
         return entry
 
+    def permission_key(self, state):
+        """The bead permissions that the routing function reads, as one integer.
+
+        Two states with the same key have the same legal sets, because a
+        masked or impossible turn is never read.
+        """
+        key = 0
+        for node in sorted(self.enabled):
+            for turn in range(4):
+                if self.masked(node, turn):
+                    key <<= 2
+                    continue
+                exported = state.exported(node, turn) and self._turn_possible(node, turn)
+                key = key << 2 | state.perm(node, turn) << 1 | exported
+        return key
+
     def route_fn(self, state):
         """route_fn(node, in_port, dst) at one bead state."""
         table = {}
@@ -901,6 +917,114 @@ class RegionMap:
                     y == ccw_low > segment.low,
                 )
         return stops
+
+
+# ---------------------------------------------------------------------------
+# Bead migration
+# ---------------------------------------------------------------------------
+
+# Turn that a one-node move gives to the new node and takes from the old one
+MOVE_TURNS = {
+    ("cw", 1): (TURN_ES, TURN_SW),
+    ("cw", -1): (TURN_SW, TURN_ES),
+    ("ccw", 1): (TURN_NW, TURN_EN),
+    ("ccw", -1): (TURN_EN, TURN_NW),
+}
+
+
+@dataclass(frozen=True)
+class Move:
+    """One-node move of a bead: gives turn gives at the new node, takes turn takes from the old one."""
+
+    segment: bm.Segment
+    bead: str
+    row: int
+    step: int
+    gives: tuple
+    takes: tuple
+
+    def __str__(self):
+        gives, takes = self.gives, self.takes
+        return (f"{self.bead} col {self.segment.col} row {self.row}{self.step:+d}: gives "
+                f"{bm.TURN_NAMES[gives[1]]}, takes {bm.TURN_NAMES[takes[1]]}")
+
+
+def bead_moves(region_map, segment, cw_row, ccw_row, demand=None):
+    """Legal one-node moves of the two beads of a segment.
+
+    A bead may not leave its segment nor cross a stop bit of the node it is
+    on. demand maps (node, turn) to the number of heads that want the turn;
+    when it is given, a move is legal only when its new turn is wanted by
+    more heads than the turn it gives up.
+    """
+    mesh = region_map.mesh
+    stops = region_map.bead_stops()
+    moves = []
+    for bead, row in (("cw", cw_row), ("ccw", ccw_row)):
+        node = mesh.index(segment.col, row)
+        cw_up, cw_down, ccw_up, ccw_down = stops[node]
+        blocked = {("cw", 1): cw_up, ("cw", -1): cw_down, ("ccw", 1): ccw_up, ("ccw", -1): ccw_down}
+        for step in (1, -1):
+            target = row + step
+            if target not in segment.rows() or blocked[(bead, step)]:
+                continue
+            gives, takes = MOVE_TURNS[(bead, step)]
+            move = Move(segment, bead, row, step, (mesh.index(segment.col, target), gives), (node, takes))
+            if demand is not None and demand.get(move.gives, 0) <= demand.get(move.takes, 0):
+                continue
+            moves.append(move)
+    return moves
+
+
+def placements(region_map, segment):
+    """Every (cw_row, ccw_row) of a segment within its bead limits."""
+    cw_low, cw_high, ccw_low, ccw_high = region_map.bead_limits()[segment]
+    return [(cw, ccw) for cw in range(cw_low, cw_high + 1) for ccw in range(ccw_low, ccw_high + 1)]
+
+
+def migration_states(region_map, segments=None):
+    """Named bead states of every placement within limits and every legal move from it.
+
+    One segment moves at a time, the others stay initial. Each legal move
+    adds its fenced and committed states (the settled one is a placement).
+    """
+    mesh, enabled = region_map.mesh, region_map.enabled
+    for segment in segments or bm.segments(mesh, enabled):
+        for cw_row, ccw_row in placements(region_map, segment):
+            name = f"col {segment.col} rows {segment.low}..{segment.high} cw {cw_row} ccw {ccw_row}"
+            state = bm.BeadState.at_rows(mesh, {segment: (cw_row, ccw_row)}, enabled)
+            yield name, state
+            for move in bead_moves(region_map, segment, cw_row, ccw_row):
+                fenced, committed, _ = bm.move_bead(state, segment, move.bead, move.step)
+                yield f"{name}, {move} fenced", fenced
+                yield f"{name}, {move} committed", committed
+
+
+def check_migration(region_map, segments=None):
+    """(ok, failure, states, distinct): deadlock freedom and reachability of every migration state.
+
+    States whose legal sets equal those of a state already checked are
+    counted but not checked again. A fenced or committed state permits a
+    subset of the turns of the placement it leaves, so its dependency graph
+    is a subgraph of one already shown acyclic, and only its reachability
+    is checked.
+    """
+    mesh, enabled = region_map.mesh, region_map.enabled
+    seen = set()
+    states = 0
+    for name, state in migration_states(region_map, segments):
+        states += 1
+        key = region_map.permission_key(state)
+        if key in seen:
+            continue
+        seen.add(key)
+        route = region_map.route_fn(state)
+        checks = (bm.check_reachable,) if name.endswith(("fenced", "committed")) else (bm.check_deadlock_free, bm.check_reachable)
+        for check in checks:
+            ok, witness = check(mesh, enabled, route)
+            if not ok:
+                return False, f"{name}: {witness}", states, len(seen)
+    return True, None, states, len(seen)
 
 
 # ---------------------------------------------------------------------------
@@ -1025,6 +1149,21 @@ def prove_many(mesh, patterns, paper=(), random_count=3, workers=None):
         return list(pool.map(_prove_job, jobs, chunksize=max(1, len(jobs) // (workers * 8))))
 
 
+def _migration_job(job):
+    cols, rows, faults = job
+    mesh = bm.Mesh(cols, rows)
+    ok, failure, states, distinct = check_migration(RegionMap(form(mesh, faults)))
+    return faults, failure, states, distinct
+
+
+def migrate_many(mesh, patterns, workers=None):
+    """check_migration() over many patterns in parallel: (faults, failure, states, distinct) each."""
+    jobs = [(mesh.cols, mesh.rows, faults) for faults in patterns]
+    workers = workers or int(os.environ.get("BK_MODEL_JOBS", 0)) or os.cpu_count() or 1
+    with ProcessPoolExecutor(max_workers=workers) as pool:
+        return list(pool.map(_migration_job, jobs, chunksize=max(1, len(jobs) // (workers * 8))))
+
+
 def find_witness(mesh, max_faults, paper, random_count=3, workers=None):
     """First failing pattern of the smallest fault count, or None."""
     seen = set()
@@ -1146,7 +1285,23 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=None)
     parser.add_argument("--witness", action="store_true", help="stop at the smallest failing fault count")
     parser.add_argument("--patterns", type=int, default=0, help="prove this many seeded patterns of --faults faults instead")
+    parser.add_argument("--migration", action="store_true", help="check every bead placement and move within limits")
     args = parser.parse_args(argv)
+
+    if args.migration:
+        mesh = bm.Mesh(args.cols, args.rows)
+        started = time.monotonic()
+        patterns = distinct_patterns(mesh, args.faults)
+        print(f"regions: bead migration on {len(patterns)} distinct patterns of up to {args.faults} faults "
+              f"on {mesh.cols}x{mesh.rows}")
+        results = migrate_many(mesh, patterns, args.jobs)
+        failures = [result for result in results if result[1] is not None]
+        for faults, failure, _, _ in failures[:5]:
+            print(f"FAILED {[mesh.name(node) for node in faults]}: {failure}")
+        print(f"regions: {sum(result[2] for result in results)} migration states, "
+              f"{sum(result[3] for result in results)} distinct, {len(results) - len(failures)} patterns passed, "
+              f"{len(failures)} failed, {time.monotonic() - started:.0f} s")
+        return 1 if failures else 0
 
     if args.harvest:
         mesh = bm.Mesh(12, 8)

@@ -650,3 +650,78 @@ def test_region_tables_reject_retire_without_boot(tmp_path):
 
     assert grt.main(["--cols", "4", "--rows", "4", "--retire", "1,1", "--out", str(tmp_path)]) == 2
     assert grt.main(["--cols", "4", "--rows", "4", "--boot", "9,9", "--out", str(tmp_path)]) == 2
+
+
+# ---------------------------------------------------------------------------
+# Bead migration
+# ---------------------------------------------------------------------------
+
+
+def move_names(moves):
+    return sorted(f"{move.bead}{move.step:+d}" for move in moves)
+
+
+def test_bead_moves_fb5():
+    regions = region_map(8, 8, (4, 3))
+    mesh = regions.mesh
+    east = bm.Segment(5, 0, 7)
+
+    # From the initial beads only the cw bead can rise, giving ES and taking SW
+    moves = br.bead_moves(regions, east, 0, 7)
+    assert move_names(moves) == ["cw+1"]
+    assert moves[0].gives == (mesh.index(5, 1), TURN_ES) and moves[0].takes == (mesh.index(5, 0), TURN_SW)
+
+    # The cw bead stops at the bound y_hi, the ccw bead is held at m on the segment top
+    assert move_names(br.bead_moves(regions, east, 3, 7)) == ["cw-1"]
+    assert move_names(br.bead_moves(regions, east, 2, 7)) == ["cw+1", "cw-1"]
+
+    # The cw bead above the region is pinned on the north side, the ccw bead moves freely
+    above = bm.Segment(4, 4, 7)
+    assert move_names(br.bead_moves(regions, above, 4, 7)) == ["ccw-1"]
+    assert move_names(br.bead_moves(regions, above, 4, 5)) == ["ccw+1", "ccw-1"]
+    assert br.placements(regions, above) == [(4, ccw) for ccw in range(4, 8)]
+
+    # A move needs more demand for its new turn than for the turn it gives up
+    assert br.bead_moves(regions, east, 0, 7, demand={}) == []
+    assert move_names(br.bead_moves(regions, east, 0, 7, demand={(mesh.index(5, 1), TURN_ES): 2})) == ["cw+1"]
+    demand = {(mesh.index(5, 1), TURN_ES): 2, (mesh.index(5, 0), TURN_SW): 2}
+    assert br.bead_moves(regions, east, 0, 7, demand=demand) == []
+    west = bm.Segment(3, 0, 7)
+    demand = {(mesh.index(3, 6), TURN_EN): 1}
+    assert move_names(br.bead_moves(regions, west, 0, 7, demand=demand)) == ["ccw-1"]
+
+
+def test_migration_states_cover_moves():
+    regions = region_map(8, 8, (4, 3))
+    above = bm.Segment(4, 4, 7)
+    names = [name for name, _ in br.migration_states(regions, [above])]
+    assert len([name for name in names if "fenced" not in name and "committed" not in name]) == 4
+    assert len([name for name in names if name.endswith("committed")]) == 6
+    ok, failure, states, distinct = br.check_migration(regions, [above])
+    assert ok, failure
+    assert states == len(names) and 0 < distinct <= states
+
+
+# One fault of every type on 5x5, and the shadow join
+MIGRATION_SAMPLE = [[fault] for fault, _ in NINE_TYPES] + [[(2, 0), (0, 2), (2, 4)]]
+
+
+def check_migration_patterns(samples):
+    mesh = bm.Mesh(5, 5)
+    started = time.monotonic()
+    results = br.migrate_many(mesh, [tuple(at(mesh, *faults)) for faults in samples])
+    for faults, failure, states, distinct in results:
+        print(f"{coords(mesh, faults)}: {states} migration states, {distinct} distinct")
+        assert failure is None, f"{coords(mesh, faults)}: {failure}"
+    print(f"migration: {len(results)} patterns in {time.monotonic() - started:.1f} s")
+    assert len(results) == len(samples)
+
+
+def test_migration_fb5_5x5():
+    check_migration_patterns([[(2, 2)]])
+
+
+@pytest.mark.exhaustive
+def test_migration_sample_5x5(request):
+    run_full(request)
+    check_migration_patterns(MIGRATION_SAMPLE)
