@@ -531,7 +531,10 @@ Each pattern is checked at these bead states:
   others initial;
 * three random placements anywhere in each segment, seeded from the pattern.
 
-Patterns that give the same disabled set are checked once.
+Patterns that give the same disabled set are checked once. The sweep of
+``make model-sweep`` checks only the initial beads and all beads together at
+each combination of their limit ends, and draws its patterns from a master
+seed that it prints.
 
 .. list-table::
    :header-rows: 1
@@ -541,9 +544,10 @@ Patterns that give the same disabled set are checked once.
      - Result
      - Time on 8 cores
    * - 5x5, every pattern of up to three faults
-     - 2,625 patterns, 1,346 distinct disabled sets, 25,147 bead states
+     - 2,625 patterns, 1,345 distinct disabled sets, 25,125 bead states
      - no failure, at most 2 records per node
-     - 1 minute
+     - 1 minute before the shadow join, 5 minutes after it on 4 processes
+       of a loaded machine
    * - 5x5, every pattern of up to two faults
      - 285 distinct disabled sets, 5,372 bead states
      - no failure
@@ -582,8 +586,16 @@ Patterns that give the same disabled set are checked once.
      - 20 seconds
    * - 16x16, seeded patterns of 25 faults
      - 60 patterns, 53 that leave tiles enabled
-     - 1 failure, the known open case below
+     - before the shadow join, 1 failure (pattern 19, an FB-4 with FB-5s
+       above and below), which passes with the join; the other patterns
+       were not run again
      - 4 minutes
+   * - ``make model-sweep``, seeded patterns of 1 fault up to 15 % of the
+       tiles on 4x4, 5x5, 6x6, 6x10, 8x8, 12x8 and 16x16
+     - 2,396 patterns, 2,386 that leave tiles enabled, 9,484 bead states at
+       the initial beads and the limit extremes
+     - no failure
+     - 17 minutes on 3 processes of a loaded machine
 
 Seeded patterns draw their faults with the seed of the name
 ``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You

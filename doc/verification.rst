@@ -22,6 +22,18 @@ cycle when the right-boundary rule is broken. The testbenches load the model's
 tables with ``$readmemh``. They are generated at build time by
 ``dv/model/gen_tables.py``.
 
+With fault regions, the region model proves every 5x5 pattern of up to three
+faults, the eight harvest patterns and a fixed sample of seeded patterns in
+``make test``. ``make model-sweep`` (outside ``make ci``) checks thousands of
+seeded patterns on seven mesh sizes from a master seed that it prints.
+``dv/model/gen_region_tables.py`` writes the expected formation, records and
+bead stop bits of each pattern for ``tb_region``, and the tables of a boot
+pattern followed by retirement epochs, each epoch grown from the disabled
+set of the one before. The model also lists the legal bead moves of a
+segment under its limits and demand, and checks every placement within
+limits and every step of a move, for the bead controller's testbench and the
+bead monitors.
+
 Top-level testbench
 -------------------
 
