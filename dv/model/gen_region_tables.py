@@ -25,6 +25,7 @@ NODE_SACRIFICED = 7
 NODE_CW = 8
 NODE_CCW = 10
 NODE_RECORDS = 12
+NODE_JOINED = 15
 NODE_CONN = 16
 NODE_DIGITS = 6
 
@@ -54,7 +55,7 @@ FEED_BOTH = 3
 
 
 class Pattern:
-    def __init__(self, name, mesh, feeds, expect=None, previous=None, previous_sacrificed=None):
+    def __init__(self, name, mesh, feeds, expect=None, previous=None, previous_sacrificed=None, previous_joined=None):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
@@ -65,13 +66,15 @@ class Pattern:
             self.formation = br.retire(previous, set(self.feeds) - previous.faulty)
         self.region_map = br.RegionMap(self.formation)
         self.sacrificed = self.formation.sacrificed | (previous_sacrificed or frozenset())
+        self.joined = self.formation.joined | (previous_joined or frozenset())
 
     def retire(self, retirements, name):
         """Pattern of the next epoch, with retire_req_i raised on the retired tiles."""
         feeds = dict(self.feeds)
         for node in retirements:
             feeds[node] = feeds.get(node, 0) | FEED_RETIRE
-        return Pattern(name, self.mesh, feeds, previous=self.formation, previous_sacrificed=self.sacrificed)
+        return Pattern(name, self.mesh, feeds, previous=self.formation, previous_sacrificed=self.sacrificed,
+                       previous_joined=self.joined)
 
     def describe(self):
         mesh = self.mesh
@@ -242,6 +245,7 @@ def node_word(pattern, node):
     word |= bool(feed & FEED_HARVEST) << NODE_HARVESTED
     word |= bool(feed & FEED_RETIRE) << NODE_RETIRED
     word |= (node in pattern.sacrificed) << NODE_SACRIFICED
+    word |= (node in pattern.joined) << NODE_JOINED
     if enabled:
         beads = region_map.initial_beads()
         word |= beads.cw[node] << NODE_CW
@@ -371,7 +375,8 @@ def write_files(mesh, patterns, out_dir, command, kind):
             f"names.hex: one {NAME_CHARS}-character ASCII name per pattern, right-aligned.\n"
             f"status.hex: one {NODE_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
             f"  harvest_i 0, retire_req_i 1, enabled 4, harvested 5, retired 6, sacrificed 7,\n"
-            f"  cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12, conn 19:16.\n"
+            f"  cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12, joined by the shadow join 15,\n"
+            f"  conn 19:16.\n"
             f"records.hex: {REGION_RECORDS} words per pattern and node, in any order, zero when unused:\n"
             f"  ref_row 3:0, ext_north 4, ext_south 5, pos 9:6 (ring_pos_e), y_hi 13:10, x_hi 17:14,\n"
             f"  y_lo 21:18, x_lo 25:22, type 29:26 (region_type_e), valid 30.\n"

@@ -645,6 +645,22 @@ def test_region_tables_limits(tmp_path):
     assert {mesh.coord(node): word for node, word in enumerate(limits) if word} == expected
 
 
+def test_region_tables_shadow_join(tmp_path):
+    import gen_region_tables as grt
+
+    # The 5x5 shadow join disables column 0 above the FB-4, and the rules fill columns 0 to 2
+    out = tmp_path / "shadow"
+    assert grt.main(["--cols", "5", "--rows", "5", "--out", str(out)]) == 0
+    mesh = bm.Mesh(5, 5)
+    names = [bytes.fromhex(line).lstrip(b"\0").decode() for line in (out / "names.hex").read_text().split()]
+    index = names.index("shadow-join")
+    status = read_lines(out / "status.hex")[index * mesh.tiles:(index + 1) * mesh.tiles]
+    enabled = [mesh.coord(node) for node, word in enumerate(status) if word >> grt.NODE_ENABLED & 1]
+    joined = [mesh.coord(node) for node, word in enumerate(status) if word >> grt.NODE_JOINED & 1]
+    assert enabled == [(x, y) for y in range(5) for x in (3, 4)]
+    assert sorted(joined) == [(0, 3), (0, 4)]
+
+
 def test_region_tables_reject_retire_without_boot(tmp_path):
     import gen_region_tables as grt
 
