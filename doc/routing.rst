@@ -47,9 +47,11 @@ down. When a node of the north runs and a node of the south runs each lie on
 the ring of another region, the region columns of the north runs are
 disabled if the FB-4 has no more rows above it than below it, and those of
 the south runs otherwise. The east column is never disabled by this rule.
-The tiles are reported as absorbed, the rules run again, and the check
-repeats until no FB-4 has other regions on both sides. The reason is given
-under Departures from the paper.
+Every FB-4 is checked against the same disabled set, and all the tiles that
+the checks select are disabled together. They are reported as absorbed, the
+two rules and the partition rule run again, and the check repeats until no
+FB-4 has other regions on both sides. The reason is given under Departures
+from the paper.
 
 A recompute starts from the previous disabled set plus the new faults, so the
 disabled set only grows until reset. Note that the rules can disable every

@@ -236,8 +236,9 @@ def _shadow_runs(mesh, disabled, box, step):
 
 
 def _shadow_join(mesh, disabled):
-    """Nodes to disable for the first west-edge region shadowed on both sides, or None."""
+    """Nodes to disable for every west-edge region shadowed on both sides, all at once."""
     boxes = _rectangles(mesh, disabled)
+    join = set()
     for box in boxes:
         if classify(mesh, *box) != 4:
             continue
@@ -251,8 +252,8 @@ def _shadow_join(mesh, disabled):
         else:
             # Join toward the nearer mesh edge, north on a tie
             x_lo, y_lo, x_hi, y_hi = box
-            return set(runs[1] if mesh.rows - 1 - y_hi <= y_lo else runs[-1])
-    return None
+            join.update(runs[1] if mesh.rows - 1 - y_hi <= y_lo else runs[-1])
+    return join
 
 
 @dataclass

@@ -44,33 +44,39 @@ def draw_pattern(master, cols, rows, index):
 
 def check_pattern(mesh, faults):
     """(outcome, detail, bead states): outcome is ok, all-disabled or failed."""
+    outcome, detail, states, _ = check_formation(mesh, faults)
+    return outcome, detail, states
+
+
+def check_formation(mesh, faults):
+    """check_pattern() and whether the shadow join disabled any tile."""
     try:
         formation = br.form(mesh, faults)
     except ValueError:
-        return "all-disabled", "", 0
+        return "all-disabled", "", 0, False
     region_map = br.RegionMap(formation)
     most = max((len(found) for found in region_map.records.values()), default=0)
     if most > REGION_RECORDS:
-        return "failed", f"{most} records at one node, more than {REGION_RECORDS}", 0
+        return "failed", f"{most} records at one node, more than {REGION_RECORDS}", 0, bool(formation.joined)
     states = 0
     for name, state in br.limit_states(region_map):
         route = region_map.route_fn(state)
         for check in (bm.check_deadlock_free, bm.check_reachable):
             ok, witness = check(mesh, region_map.enabled, route)
             if not ok:
-                return "failed", f"{name}: {witness}", states
+                return "failed", f"{name}: {witness}", states, bool(formation.joined)
         states += 1
-    return "ok", "", states
+    return "ok", "", states, bool(formation.joined)
 
 
 def _job(job):
     cols, rows, index, faults = job
     started = time.monotonic()
     try:
-        outcome, detail, states = check_pattern(bm.Mesh(cols, rows), faults)
+        outcome, detail, states, joined = check_formation(bm.Mesh(cols, rows), faults)
     except Exception:
-        outcome, detail, states = "failed", "crash: " + traceback.format_exc(limit=3), 0
-    return job, outcome, detail, states, time.monotonic() - started
+        outcome, detail, states, joined = "failed", "crash: " + traceback.format_exc(limit=3), 0, False
+    return job, outcome, detail, states, joined, time.monotonic() - started
 
 
 def fault_text(mesh, faults):
@@ -113,7 +119,7 @@ def main(argv=None):
             return 2
         mesh = bm.Mesh(sizes[0][0], sizes[0][1])
         faults = parse_faults(mesh, args.faults)
-        _, outcome, detail, states, seconds = _job((mesh.cols, mesh.rows, 0, faults))
+        _, outcome, detail, states, _, seconds = _job((mesh.cols, mesh.rows, 0, faults))
         print(f"sweep: {mesh.cols}x{mesh.rows} faults {fault_text(mesh, faults)}: {outcome} "
               f"after {states} bead states, {seconds:.1f} s {detail}")
         return 1 if outcome == "failed" else 0
@@ -135,11 +141,12 @@ def main(argv=None):
     with ProcessPoolExecutor(max_workers=workers) as pool:
         pending = [pool.submit(_job, job) for job in sorted(jobs, key=lambda job: -job[0] * job[1])]
         for future in as_completed(pending):
-            job, outcome, detail, states, seconds = future.result()
+            job, outcome, detail, states, joined, seconds = future.result()
             cols, rows, index, faults = job
-            total = totals.setdefault((cols, rows), {"ok": 0, "all-disabled": 0, "failed": 0, "states": 0, "seconds": 0.0})
+            total = totals.setdefault((cols, rows), {"ok": 0, "all-disabled": 0, "failed": 0, "states": 0, "joined": 0, "seconds": 0.0})
             total[outcome] += 1
             total["states"] += states
+            total["joined"] += joined
             total["seconds"] += seconds
             done += 1
             mesh = bm.Mesh(cols, rows)
@@ -157,7 +164,8 @@ def main(argv=None):
         if total is None:
             continue
         print(f"sweep: {cols}x{rows}: {total['ok']} passed, {total['failed']} failed, "
-              f"{total['all-disabled']} disable every tile, {total['states']} bead states, "
+              f"{total['all-disabled']} disable every tile, {total['joined']} with a shadow join, "
+              f"{total['states']} bead states, "
               f"{total['seconds']:.0f} s of checks")
     checked = sum(total["ok"] + total["failed"] for total in totals.values())
     print(f"sweep: {checked} patterns checked, {len(failures)} failed, {time.monotonic() - started:.0f} s")
