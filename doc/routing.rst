@@ -38,8 +38,9 @@ those tiles are reported as sacrificed, and the rules run again. This repeats
 until no rectangle cuts the mesh, so every pair of enabled tiles stays
 connected.
 
-An FB-4 (a region on the west edge, see Region types) is then joined with the
-regions around it when they lie on both sides of it. Its north runs are the
+An FB-4 (a region on the west edge, see Region types) that has other regions
+on both sides is then grown over one side, up to the next region or the mesh
+edge in each of its columns. Its north runs are the
 region columns from the north side up to the end of their column segments,
 and the east column from the north-east corner up to the end of its segment.
 Its south runs are the same from the south side and the south-east corner
