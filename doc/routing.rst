@@ -41,8 +41,9 @@ rules disable after a cut is absorbed. The routers decide every cutting
 rectangle at once, in a cut phase that follows each formation phase, and one
 repeat is always enough (microarchitecture document, Region phases).
 
-An FB-4 (a region on the west edge, see Region types) is then joined with the
-regions around it when they lie on both sides of it. Its north runs are the
+An FB-4 (a region on the west edge, see Region types) that has other regions
+on both sides is then grown over one side, up to the next region or the mesh
+edge in each of its columns. Its north runs are the
 region columns from the north side up to the end of their column segments,
 and the east column from the north-east corner up to the end of its segment.
 Its south runs are the same from the south side and the south-east corner
@@ -50,12 +51,12 @@ down. When a node of the north runs and a node of the south runs each lie on
 the ring of another region, the region columns of the north runs are
 disabled if the FB-4 has no more rows above it than below it, and those of
 the south runs otherwise. The east column is never disabled by this rule.
-The tiles are reported as absorbed, the rules run again, and the check
-repeats until no FB-4 has other regions on both sides. The routers decide every
-shadowed FB-4 at once in a join phase, and disable the chosen columns in the
-cut phase after it. Where two shadowed FB-4s lie in one column segment's
-reach of each other, deciding them at once can join other columns than the
-one-at-a-time order, and the tests have no such pattern. The reason is given
+Every FB-4 is checked against the same disabled set, and all the tiles that
+the checks select are disabled together. They are reported as absorbed, the
+two rules and the partition rule run again, and the check repeats until no
+FB-4 has other regions on both sides. The routers check every FB-4 at once in
+a join phase and disable the selected tiles in the cut phase after it
+(microarchitecture document, Region phases). The reason for the join is given
 under Departures from the paper.
 
 A recompute starts from the previous disabled set plus the new faults, so the
@@ -547,7 +548,10 @@ Each pattern is checked at these bead states:
   others initial;
 * three random placements anywhere in each segment, seeded from the pattern.
 
-Patterns that give the same disabled set are checked once.
+Patterns that give the same disabled set are checked once. The sweep of
+``make model-sweep`` checks only the initial beads and all beads together at
+each combination of their limit ends, and draws its patterns from a master
+seed that it prints.
 
 .. list-table::
    :header-rows: 1
@@ -557,9 +561,10 @@ Patterns that give the same disabled set are checked once.
      - Result
      - Time on 8 cores
    * - 5x5, every pattern of up to three faults
-     - 2,625 patterns, 1,346 distinct disabled sets, 25,147 bead states
+     - 2,625 patterns, 1,345 distinct disabled sets, 25,125 bead states
      - no failure, at most 2 records per node
-     - 1 minute
+     - 1 minute before the shadow join, 5 minutes after it on 4 processes
+       of a loaded machine
    * - 5x5, every pattern of up to two faults
      - 285 distinct disabled sets, 5,372 bead states
      - no failure
@@ -598,8 +603,16 @@ Patterns that give the same disabled set are checked once.
      - 20 seconds
    * - 16x16, seeded patterns of 25 faults
      - 60 patterns, 53 that leave tiles enabled
-     - 1 failure, the known open case below
+     - before the shadow join, 1 failure (pattern 19, an FB-4 with FB-5s
+       above and below), which passes with the join; the other patterns
+       were not run again
      - 4 minutes
+   * - ``make model-sweep``, seeded patterns of 1 fault up to 15 % of the
+       tiles on 4x4, 5x5, 6x6, 6x10, 8x8, 12x8 and 16x16
+     - 2,396 patterns, 2,386 that leave tiles enabled, 9,484 bead states at
+       the initial beads and the limit extremes
+     - no failure
+     - 17 minutes on 3 processes of a loaded machine
 
 Seeded patterns draw their faults with the seed of the name
 ``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You
