@@ -33,10 +33,31 @@ A rectangle that touches the north and the south edge but neither the west
 nor the east edge cuts the mesh in two, and so does one that touches the west
 and the east edge but neither the north nor the south edge. The side with
 fewer tiles, disabled ones included (so fewer columns or rows), is then
-disabled (the east or the north side on a tie),
-those tiles are reported as sacrificed, and the rules run again. This repeats
-until no rectangle cuts the mesh, so every pair of enabled tiles stays
-connected.
+disabled (the east or the north side on a tie), those tiles are reported as
+sacrificed, and the rules run again. This repeats until no rectangle cuts the
+mesh, so every pair of enabled tiles stays connected. A cut is decided on the
+rectangle that the rules leave, never on a part of it, and a node that the
+rules disable after a cut is absorbed. The routers decide every cutting
+rectangle at once, in a cut phase that follows each formation phase, and one
+repeat is always enough (microarchitecture document, Region phases).
+
+An FB-4 (a region on the west edge, see Region types) that has other regions
+on both sides is then grown over one side, up to the next region or the mesh
+edge in each of its columns. Its north runs are the
+region columns from the north side up to the end of their column segments,
+and the east column from the north-east corner up to the end of its segment.
+Its south runs are the same from the south side and the south-east corner
+down. When a node of the north runs and a node of the south runs each lie on
+the ring of another region, the region columns of the north runs are
+disabled if the FB-4 has no more rows above it than below it, and those of
+the south runs otherwise. The east column is never disabled by this rule.
+Every FB-4 is checked against the same disabled set, and all the tiles that
+the checks select are disabled together. They are reported as absorbed, the
+two rules and the partition rule run again, and the check repeats until no
+FB-4 has other regions on both sides. The routers check every FB-4 at once in
+a join phase and disable the selected tiles in the cut phase after it
+(microarchitecture document, Region phases). The reason for the join is given
+under Departures from the paper.
 
 A recompute starts from the previous disabled set plus the new faults, so the
 disabled set only grows until reset. Note that the rules can disable every
@@ -232,6 +253,15 @@ never moved to a node where the masks leave its turns forbidden.
      - column ``e``
      - cw at ``y_hi`` or below, ccw at m or above
 
+Each router holds the limits as stops of the bead on its own node
+(``bead_limit_t``). A pin stops the bead both ways on the side node, and a
+bound stops it, in the direction of the bound, on the node where it reaches
+the bound: M and the top node of the FB-5 east side for the cw bead going up,
+m for the ccw bead going down. Because each bead starts at the end of its
+segment that lies inside its limits, it never passes a stop. A segment with
+two limits on one bead holds both stops, and the nearer one to the bead's
+starting end is the one that acts.
+
 Routing
 -------
 
@@ -409,8 +439,9 @@ past a corner: one that reaches the north-east corner from below, or the
 south-east corner from above, leaves westward, so each chain of forced turns
 ends at the corner where it started. A ring through both boundaries then
 needs a turn back east above the region and another below it. The masks
-forbid every bead turn that could make one, but forced turns of other regions
-can still make them (see Known open case).
+forbid every bead turn that could make one. The forced turns of other regions
+can still make them, so an FB-4 never keeps other regions on both sides (see
+Formation).
 
 Departures from the paper
 -------------------------
@@ -486,6 +517,18 @@ change and fails without it. You can repeat a search with
        figure-of-eight round the region through its two right boundaries, at
        the initial beads.
      - The FB-4 masks of the table above (``fb4-open``).
+   * - FB-4 cannot close a ring because of its position (section 4.2), with
+       the masks in place.
+     - FB-8 at (3,0), FB-4 from (0,5) to (4,5) and FB-5 at (4,8) on 6x10.
+       The forced NW on the south side of the FB-5 turns packets back east
+       above the FB-4, the forced EN on the west side of the FB-8 turns them
+       back east below it, and the two right boundaries of the FB-4 join them
+       into a ring at the initial beads. No mask can break the ring, because
+       every restricted turn in it is forced. The same shape was found on
+       16x16 with FB-5s above and below.
+     - The FB-4 is joined with the regions on one side (Formation,
+       ``fb4-shadow``). On 6x10 the region columns above it are disabled and
+       34 tiles stay enabled instead of 53.
 
 Proofs
 ------
@@ -505,7 +548,10 @@ Each pattern is checked at these bead states:
   others initial;
 * three random placements anywhere in each segment, seeded from the pattern.
 
-Patterns that give the same disabled set are checked once.
+Patterns that give the same disabled set are checked once. The sweep of
+``make model-sweep`` checks only the initial beads and all beads together at
+each combination of their limit ends, and draws its patterns from a master
+seed that it prints.
 
 .. list-table::
    :header-rows: 1
@@ -515,9 +561,10 @@ Patterns that give the same disabled set are checked once.
      - Result
      - Time on 8 cores
    * - 5x5, every pattern of up to three faults
-     - 2,625 patterns, 1,346 distinct disabled sets, 25,147 bead states
+     - 2,625 patterns, 1,345 distinct disabled sets, 25,125 bead states
      - no failure, at most 2 records per node
-     - 1 minute
+     - 1 minute before the shadow join, 5 minutes after it on 4 processes
+       of a loaded machine
    * - 5x5, every pattern of up to two faults
      - 285 distinct disabled sets, 5,372 bead states
      - no failure
@@ -556,8 +603,16 @@ Patterns that give the same disabled set are checked once.
      - 20 seconds
    * - 16x16, seeded patterns of 25 faults
      - 60 patterns, 53 that leave tiles enabled
-     - 1 failure, the known open case below
+     - before the shadow join, 1 failure (pattern 19, an FB-4 with FB-5s
+       above and below), which passes with the join; the other patterns
+       were not run again
      - 4 minutes
+   * - ``make model-sweep``, seeded patterns of 1 fault up to 15 % of the
+       tiles on 4x4, 5x5, 6x6, 6x10, 8x8, 12x8 and 16x16
+     - 2,396 patterns, 2,386 that leave tiles enabled, 9,484 bead states at
+       the initial beads and the limit extremes
+     - no failure
+     - 17 minutes on 3 processes of a loaded machine
 
 Seeded patterns draw their faults with the seed of the name
 ``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You
@@ -582,16 +637,12 @@ the command line::
 Known open case
 ---------------
 
-An FB-4 can still close a ring when other regions lie above and below it in
-the columns up to its east column. On 6x10 with (3,0), (0,5), (2,5), (4,5)
-and (4,8) faulty (an FB-8, an FB-4 spanning columns 0 to 4 and an FB-5), the
-forced NW on the south side of the FB-5 turns packets back east above the
-FB-4, the forced EN on the west side of the FB-8 turns them back east below
-it, and the two right boundaries of the FB-4 join them into a ring at the
-initial beads. The seeded 16x16 run found the same shape with FB-5s above and
-below. No rule of this document removes it yet, and
-``test_west_edge_shadow_ring`` holds the case as an expected failure. Every
-other pattern that the runs above checked is deadlock-free and complete.
+No pattern that the runs above checked fails with the shadow join in place.
+The join is conservative: it looks only at whether other regions' rings lie
+on both sides, and joins where no ring would form too. On 4x9 with (1,1),
+(0,4) and (1,7) faulty the regions apart are deadlock-free, yet the FB-4 is
+grown to the north edge, and 25 tiles of 36 stay enabled instead of 33. A
+narrower test that still covers every case has not been found.
 
 Harvest patterns
 ----------------

@@ -18,6 +18,7 @@ RANDOM_MAX_FAULTS = 3
 # Bit positions of a node.hex word
 NODE_HARVEST = 0
 NODE_RETIRE = 1
+NODE_RETIRE_LATER = 2
 NODE_ENABLED = 4
 NODE_HARVESTED = 5
 NODE_RETIRED = 6
@@ -25,6 +26,7 @@ NODE_SACRIFICED = 7
 NODE_CW = 8
 NODE_CCW = 10
 NODE_RECORDS = 12
+NODE_JOINED = 15
 NODE_CONN = 16
 NODE_DIGITS = 6
 
@@ -41,6 +43,16 @@ RECORD_TYPE = 26
 RECORD_VALID = 30
 RECORD_DIGITS = 8
 
+# Bit positions of a bead_limit_t word, as bk_pkg packs it
+LIMIT_CW_STOP_UP = 3
+LIMIT_CW_STOP_DOWN = 2
+LIMIT_CCW_STOP_UP = 1
+LIMIT_CCW_STOP_DOWN = 0
+
+# Second formations: retirements drawn among the enabled tiles of a pattern
+LATER_PATTERNS = 12
+LATER_MAX_RETIRED = 3
+
 # How a fault enters the mesh: fuse, retire request or both
 FEED_HARVEST = 1
 FEED_RETIRE = 2
@@ -48,21 +60,54 @@ FEED_BOTH = 3
 
 
 class Pattern:
-    def __init__(self, name, mesh, feeds, expect=None):
+    """Fault pattern of one epoch.
+
+    An epoch after the boot grows the disabled set of the one before it
+    (previous). later names the tiles that this epoch retires at run time,
+    for a table that boots with the earlier faults only and retires these in
+    a second formation.
+    """
+
+    def __init__(self, name, mesh, feeds, expect=None, previous=None, previous_sacrificed=None,
+                 previous_joined=None):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
+        self.inputs = dict(feeds)
+        self.later = frozenset()
         self.expect = expect
-        self.formation = br.form(mesh, self.feeds)
+        if previous is None:
+            self.formation = br.form(mesh, self.feeds)
+        else:
+            self.formation = br.retire(previous, set(self.feeds) - previous.faulty)
         self.region_map = br.RegionMap(self.formation)
+        self.sacrificed = self.formation.sacrificed | (previous_sacrificed or frozenset())
+        self.joined = self.formation.joined | (previous_joined or frozenset())
+
+    def retire(self, retirements, name):
+        """Pattern of the next epoch, with retire_req_i raised on the retired tiles."""
+        feeds = dict(self.feeds)
+        for node in retirements:
+            feeds[node] = feeds.get(node, 0) | FEED_RETIRE
+        return Pattern(name, self.mesh, feeds, previous=self.formation, previous_sacrificed=self.sacrificed,
+                       previous_joined=self.joined)
+
+    def retire_later(self, retirements, name):
+        """The next epoch as one table: boot inputs of this pattern, retire_i on the retired tiles."""
+        pattern = self.retire(retirements, name)
+        pattern.inputs = dict(self.inputs)
+        pattern.later = frozenset(retirements)
+        return pattern
 
     def describe(self):
         mesh = self.mesh
         letters = {FEED_HARVEST: "h", FEED_RETIRE: "r", FEED_BOTH: "hr"}
-        faults = " ".join(f"{mesh.name(node)}{letters[feed]}" for node, feed in sorted(self.feeds.items()))
+        faults = " ".join(f"{mesh.name(node)}{letters[feed]}" for node, feed in sorted(self.inputs.items()))
+        if self.later:
+            faults += ", then retired " + " ".join(mesh.name(node) for node in sorted(self.later))
         formation = self.formation
         return (f"{self.name}: faults {faults}, {len(formation.enabled)} enabled, "
-                f"{len(formation.sacrificed)} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
+                f"{len(self.sacrificed)} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
 
 
 def column_of(mesh, x):
@@ -150,6 +195,45 @@ def directed_patterns(mesh):
     if (cols, rows) == (5, 5):
         add("review-s1", {at(2, 4): FEED_HARVEST}, {at(2, 4)}, ())
 
+    # Boxes that grow late: a cutting column or row widened by faults whose
+    # merges ripple along it one after the other, so the cut gives up the
+    # other side than the first box would
+    if (cols, rows) == (16, 16):
+        ripple = {at(6, y): FEED_HARVEST for y in range(0, rows, 2)}
+        ripple[at(6, rows - 1)] = FEED_HARVEST
+        ripple.update({at(8, 1): FEED_RETIRE, at(10, 14): FEED_HARVEST, at(12, 1): FEED_BOTH})
+        add("ripple-column", ripple, columns(mesh, 6, 15), columns(mesh, 13, 15))
+        ripple = {at(x, 5): FEED_HARVEST for x in range(0, cols, 2)}
+        ripple[at(cols - 1, 5)] = FEED_RETIRE
+        ripple.update({at(1, 7): FEED_HARVEST, at(14, 9): FEED_RETIRE, at(1, 11): FEED_HARVEST})
+        add("ripple-row", ripple, rows_of(mesh, 5, 15), rows_of(mesh, 12, 15))
+
+    # An FB-4 with regions above and below is joined with the side nearer the edge
+    if (cols, rows) == (5, 5):
+        add("shadow-join", {at(2, 0): FEED_HARVEST, at(0, 2): FEED_HARVEST, at(2, 4): FEED_RETIRE},
+            columns(mesh, 0, 2), ())
+    if (cols, rows) == (6, 10):
+        add("shadow-join", {at(x, y): FEED_HARVEST for x, y in ((3, 0), (0, 5), (2, 5), (4, 5), (4, 8))},
+            {at(x, y) for x in range(5) for y in range(5, 10)} | {at(3, 0)}, ())
+    if (cols, rows) == (12, 8):
+        add("shadow-join", {at(0, 4): FEED_HARVEST, at(2, 6): FEED_RETIRE, at(2, 2): FEED_HARVEST},
+            {at(x, y) for x in range(3) for y in range(2, 8)}, ())
+
+    # Seeded patterns of 25 faults that need the shadow join, the first four found
+    if (cols, rows) == (16, 16):
+        index = kept = 0
+        while kept < 4 and index < 200:
+            name = f"join-16x16-{index}"
+            index += 1
+            faults = br.harvest_pattern(name, mesh, 25)
+            try:
+                formation = br.form(mesh, faults)
+            except ValueError:
+                continue
+            if formation.joined:
+                add(name, {node: FEED_HARVEST for node in faults})
+                kept += 1
+
     # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
     if (cols, rows) == (12, 8):
         fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}
@@ -185,6 +269,27 @@ def random_patterns(mesh):
     return found
 
 
+def later_patterns(mesh):
+    """Second formations: a few enabled tiles of a boot pattern retired."""
+    found = []
+    bases = directed_patterns(mesh) + random_patterns(mesh)
+    index = 0
+    while len(found) < LATER_PATTERNS and index < 4 * LATER_PATTERNS:
+        name = f"later-{mesh.cols}x{mesh.rows}-{index}"
+        index += 1
+        rng = random.Random(br.seed_of(name))
+        base_name, feeds, _ = bases[rng.randrange(len(bases))]
+        enabled = sorted(br.form(mesh, feeds).enabled)
+        later = rng.sample(enabled, min(len(enabled), rng.randint(1, LATER_MAX_RETIRED)))
+        try:
+            br.form(mesh, later, br.form(mesh, feeds).disabled)
+        except ValueError:
+            print(f"gen_region_tables: {name} disables every tile, skipped")
+            continue
+        found.append((f"{name}-{base_name}"[:NAME_CHARS], feeds, later))
+    return found
+
+
 def pattern_feeds(mesh, name):
     """Faults of a named pattern as {node: feed}, for the other table writers."""
     for found, feeds, _ in directed_patterns(mesh) + random_patterns(mesh):
@@ -207,13 +312,15 @@ def node_word(pattern, node):
     mesh = pattern.mesh
     formation = pattern.formation
     region_map = pattern.region_map
-    feed = pattern.feeds.get(node, 0)
+    feed = pattern.inputs.get(node, 0)
     word = feed << NODE_HARVEST
+    word |= (node in pattern.later) << NODE_RETIRE_LATER
     enabled = node in formation.enabled
     word |= enabled << NODE_ENABLED
     word |= bool(feed & FEED_HARVEST) << NODE_HARVESTED
-    word |= bool(feed & FEED_RETIRE) << NODE_RETIRED
-    word |= (node in formation.sacrificed) << NODE_SACRIFICED
+    word |= bool(pattern.feeds.get(node, 0) & FEED_RETIRE) << NODE_RETIRED
+    word |= (node in pattern.sacrificed) << NODE_SACRIFICED
+    word |= (node in pattern.joined) << NODE_JOINED
     if enabled:
         beads = region_map.initial_beads()
         word |= beads.cw[node] << NODE_CW
@@ -241,6 +348,13 @@ def record_word(record):
     return word
 
 
+def limit_word(stops, node):
+    """bead_limit_t of one node, zero for a disabled node."""
+    cw_up, cw_down, ccw_up, ccw_down = stops.get(node, (False,) * 4)
+    return (cw_up << LIMIT_CW_STOP_UP | cw_down << LIMIT_CW_STOP_DOWN
+            | ccw_up << LIMIT_CCW_STOP_UP | ccw_down << LIMIT_CCW_STOP_DOWN)
+
+
 def name_word(name):
     text = name.encode("ascii")[:NAME_CHARS].rjust(NAME_CHARS, b"\0")
     return text.hex()
@@ -255,7 +369,7 @@ def print_map(pattern):
             node = mesh.index(x, y)
             if node in formation.faulty:
                 cells.append("X")
-            elif node in formation.sacrificed:
+            elif node in pattern.sacrificed:
                 cells.append("s")
             elif node in formation.disabled:
                 cells.append("x")
@@ -273,8 +387,12 @@ def write_tables(cols, rows, out_dir):
 
     # Form every pattern and check the hand-worked sets
     patterns = []
-    for name, feeds, expect in directed_patterns(mesh) + random_patterns(mesh):
+    found = [(name, feeds, expect, ()) for name, feeds, expect in directed_patterns(mesh) + random_patterns(mesh)]
+    found += [(name, feeds, None, later) for name, feeds, later in later_patterns(mesh)]
+    for name, feeds, expect, later in found:
         pattern = Pattern(name, mesh, feeds, expect)
+        if later:
+            pattern = pattern.retire_later(later, name)
         print(f"gen_region_tables: {pattern.describe()}")
         print_map(pattern)
         if expect is not None:
@@ -293,11 +411,22 @@ def write_tables(cols, rows, out_dir):
             return 1
         patterns.append(pattern)
 
-    # Write the tables
+    write_files(mesh, patterns, out_dir, f"dv/model/gen_region_tables.py --cols {cols} --rows {rows}",
+                "boot fault patterns")
+    print(f"gen_region_tables: wrote {len(patterns)} patterns to {out_dir} in {time.monotonic() - started:.1f} s")
+    return 0
+
+
+def write_files(mesh, patterns, out_dir, command, kind):
+    """Write the region tables of patterns, in order, to out_dir."""
+    cols, rows = mesh.cols, mesh.rows
     os.makedirs(out_dir, exist_ok=True)
     node_lines = []
     record_lines = []
+    limit_lines = []
     for pattern in patterns:
+        stops = pattern.region_map.bead_stops()
+        limit_lines.extend(f"{limit_word(stops, node):x}\n" for node in mesh.nodes())
         for node in mesh.nodes():
             node_lines.append(f"{node_word(pattern, node):0{NODE_DIGITS}x}\n")
             found = pattern.region_map.records.get(node, []) if node in pattern.formation.enabled else []
@@ -309,6 +438,7 @@ def write_tables(cols, rows, out_dir):
         "names.hex": [name_word(pattern.name) + "\n" for pattern in patterns],
         "status.hex": node_lines,
         "records.hex": record_lines,
+        "limits.hex": limit_lines,
     }
     files["bounds.txt"] = []
     for pattern in patterns:
@@ -319,22 +449,98 @@ def write_tables(cols, rows, out_dir):
             handle.writelines(lines)
     with open(os.path.join(out_dir, "regions.txt"), "w", encoding="ascii") as handle:
         handle.write(
-            f"Expected fault regions of {len(patterns)} boot fault patterns on a {cols}x{rows} mesh.\n"
+            f"Expected fault regions of {len(patterns)} {kind} on a {cols}x{rows} mesh.\n"
             f"summary.hex: pattern count, COLS, ROWS, records per node.\n"
             f"names.hex: one {NAME_CHARS}-character ASCII name per pattern, right-aligned.\n"
             f"status.hex: one {NODE_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
-            f"  harvest_i 0, retire_req_i 1, enabled 4, harvested 5, retired 6, sacrificed 7,\n"
-            f"  cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12, conn 19:16.\n"
+            f"  harvest_i 0, retire_req_i 1, retired in the second formation 2, enabled 4, harvested 5,\n"
+            f"  retired 6, sacrificed 7, cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12,\n"
+            f"  joined by the shadow join 15, conn 19:16.\n"
             f"records.hex: {REGION_RECORDS} words per pattern and node, in any order, zero when unused:\n"
             f"  ref_row 3:0, ext_north 4, ext_south 5, pos 9:6 (ring_pos_e), y_hi 13:10, x_hi 17:14,\n"
             f"  y_lo 21:18, x_lo 25:22, type 29:26 (region_type_e), valid 30.\n"
+            f"limits.hex: one digit per pattern and node, line pattern*TILES + node, bead_limit_t:\n"
+            f"  cw_stop_up 3, cw_stop_down 2, ccw_stop_up 1, ccw_stop_down 0, set on the node that\n"
+            f"  holds a limit of its segment only, zero for a disabled node.\n"
+            f"A pattern with tiles retired in the second formation gives the status, records, limits\n"
+            f"  and beads after it, formed from the disabled set that the boot faults leave.\n"
             f"bounds.txt: per pattern its name, enabled tiles, bisection bound and channel load bound\n"
             f"  in flits per enabled tile per cycle (the last -1 except for the harvest patterns).\n"
-            f"Generated by dv/model/gen_region_tables.py --cols {cols} --rows {rows}.\n"
+            f"Generated by {command}.\n"
         )
         for pattern in patterns:
             handle.write(pattern.describe() + "\n")
-    print(f"gen_region_tables: wrote {len(patterns)} patterns to {out_dir} in {time.monotonic() - started:.1f} s")
+
+
+def parse_tiles(mesh, text):
+    """Tiles of a list written 'x,y x,y' or 'x,y;x,y'."""
+    tiles = set()
+    for item in text.replace(";", " ").split():
+        try:
+            x, y = (int(value) for value in item.split(","))
+        except ValueError:
+            raise ValueError(f"cannot read tile '{item}', write x,y x,y...") from None
+        if not (0 <= x < mesh.cols and 0 <= y < mesh.rows):
+            raise ValueError(f"tile ({x},{y}) outside the {mesh.cols}x{mesh.rows} mesh")
+        tiles.add(mesh.index(x, y))
+    if not tiles:
+        raise ValueError("empty tile list")
+    return tiles
+
+
+def epoch_patterns(mesh, boot_name, boot_feeds, retirements):
+    """Boot pattern and one pattern per epoch of retirements, each grown from the one before."""
+    patterns = [Pattern(f"{boot_name} epoch 0", mesh, boot_feeds)]
+    for index, retired in enumerate(retirements, 1):
+        patterns.append(patterns[-1].retire(retired, f"{boot_name} epoch {index}"))
+    return patterns
+
+
+def write_epochs(cols, rows, out_dir, boot, retire_lists):
+    """Region tables of every epoch in out_dir, and the top-level tables of epoch K in out_dir/epochK."""
+    import gen_tables
+
+    mesh = bm.Mesh(cols, rows)
+    started = time.monotonic()
+    if "," in boot:
+        boot_name = "faults"
+        boot_feeds = {node: FEED_HARVEST for node in parse_tiles(mesh, boot)}
+    else:
+        boot_name = boot
+        boot_feeds = pattern_feeds(mesh, boot)
+    retirements = [parse_tiles(mesh, text) for text in retire_lists]
+    patterns = epoch_patterns(mesh, boot_name, boot_feeds, retirements)
+    option = " ".join(f"--retire '{text}'" for text in retire_lists)
+    command = f"dv/model/gen_region_tables.py --cols {cols} --rows {rows} --boot '{boot}' {option}"
+
+    # Report each epoch against a fresh formation of the same faults
+    for pattern in patterns:
+        print(f"gen_region_tables: {pattern.describe()}")
+        print_map(pattern)
+        fresh = br.fresh(pattern.formation)
+        if fresh.disabled != pattern.formation.disabled:
+            gained = [mesh.name(node) for node in sorted(fresh.disabled - pattern.formation.disabled)]
+            kept = [mesh.name(node) for node in sorted(pattern.formation.disabled - fresh.disabled)]
+            print(f"gen_region_tables: {pattern.name} grows the earlier disabled set; a fresh formation "
+                  f"would disable {len(gained)} other tiles ({' '.join(gained)}) and enable {len(kept)} "
+                  f"({' '.join(kept)})")
+        most = max((len(found) for found in pattern.region_map.records.values()), default=0)
+        if most > REGION_RECORDS:
+            print(f"gen_region_tables: {pattern.name} needs {most} records at one node, "
+                  f"more than {REGION_RECORDS}", file=sys.stderr)
+            return 1
+
+    # Write the region tables of every epoch, then each epoch's top-level tables
+    write_files(mesh, patterns, out_dir, command, "epochs of one boot pattern")
+    for index, pattern in enumerate(patterns):
+        status = gen_tables.write_region_tables(cols, rows, os.path.join(out_dir, f"epoch{index}"),
+                                                pattern=pattern, command=command)
+        if status:
+            return status
+        stops = pattern.region_map.bead_stops()
+        with open(os.path.join(out_dir, f"epoch{index}", "limits.hex"), "w", encoding="ascii") as handle:
+            handle.writelines(f"{limit_word(stops, node):x}\n" for node in mesh.nodes())
+    print(f"gen_region_tables: wrote {len(patterns)} epochs to {out_dir} in {time.monotonic() - started:.1f} s")
     return 0
 
 
@@ -343,8 +549,15 @@ def main(argv=None):
     parser.add_argument("--cols", type=int, required=True)
     parser.add_argument("--rows", type=int, required=True)
     parser.add_argument("--out", required=True, help="output directory")
+    parser.add_argument("--boot", help="boot pattern name or fault list 'x,y x,y', followed by the epochs of --retire")
+    parser.add_argument("--retire", action="append", default=[], help="tiles retired in one epoch, 'x,y x,y'")
     args = parser.parse_args(argv)
+    if args.retire and args.boot is None:
+        print("gen_region_tables: --retire needs --boot", file=sys.stderr)
+        return 2
     try:
+        if args.boot is not None:
+            return write_epochs(args.cols, args.rows, args.out, args.boot, args.retire)
         return write_tables(args.cols, args.rows, args.out)
     except ValueError as error:
         print(f"gen_region_tables: {error}", file=sys.stderr)
