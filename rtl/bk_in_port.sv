@@ -22,6 +22,8 @@ module bk_in_port
   output logic                      ra_next_o,
   output route_t                    ra_route_o,
   output logic      [NUM_TURNS-1:0] turn_cand_o,
+  output logic      [NUM_TURNS-1:0] next_turn_o,
+  output logic      [NUM_TURNS-1:0] front_turn_o,
   output logic                      empty_o
 );
 
@@ -214,10 +216,17 @@ module bk_in_port
 
   always_comb begin
     turn_cand_o = '0;
+    next_turn_o = '0;
     for (int i = 0; i < FIFO_DEPTH; i++) begin
       turn_cand_o |= entry_turns[i];
+      if (valid_q[i] && head_q[i]) begin
+        next_turn_o |= route_q[i].next_turn;
+      end
     end
   end
+
+  // Name the next-node turns of a head at the front, granted or not
+  assign front_turn_o = (valid_q[0] && head_q[0]) ? route_q[0].next_turn : '0;
 
   // Track the open worm on the write side
   logic worm_open_q;
@@ -267,6 +276,13 @@ module bk_in_port
   a_unlocked_front_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !locked_i && valid_q[0] |-> head_q[0])
   else $error("bk_in_port %0d: unlocked input with a body flit at the front", IN_PORT);
+
+  a_front_turn_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (front_turn_o & ~next_turn_o) == '0)
+  else
+    $error(
+        "bk_in_port %0d: front turns %b outside stored turns %b", IN_PORT, front_turn_o, next_turn_o
+    );
 
   a_ctl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -92,17 +92,29 @@ package bk_pkg;
     logic [NUM_TURNS-1:0][COORD_W-1:0] mask_stop;
   } region_side_t;
 
+  // Bead position relative to a node
+  typedef enum logic [1:0] {
+    BEAD_BELOW = 2'd0,
+    BEAD_HERE  = 2'd1,
+    BEAD_ABOVE = 2'd2
+  } bead_pos_e;
+
+  // Beads of a column segment, as indices of per-bead vectors
+  localparam int unsigned NUM_BEADS = 2;
+  localparam int unsigned BEAD_CW = 0;
+  localparam int unsigned BEAD_CCW = 1;
+
   // Bead migration exchange toward one neighbor. demand names the restricted
   // turns that heads of the sender would like to take at the receiver. ack
-  // answers a fence of the receiver's turn. The request lines run along a
-  // column segment toward a bead, and pass hands a bead to the receiver.
+  // names those for which the sender holds no granted head that has not left.
+  // req runs along a column segment toward a bead, and pass hands a bead to
+  // the receiver. pos is the sender's bead state, sent north and south only.
   typedef struct packed {
-    logic [NUM_TURNS-1:0] demand;
-    logic [NUM_TURNS-1:0] ack;
-    logic                 cw_req;
-    logic                 ccw_req;
-    logic                 cw_pass;
-    logic                 ccw_pass;
+    bead_pos_e [NUM_BEADS-1:0] pos;
+    logic [NUM_TURNS-1:0]      demand;
+    logic [NUM_TURNS-1:0]      ack;
+    logic [NUM_BEADS-1:0]      req;
+    logic [NUM_BEADS-1:0]      pass;
   } bead_side_t;
 
   // Sideband toward one neighbor, registered at the sender
@@ -113,13 +125,6 @@ package bk_pkg;
     bead_side_t   bead;
     region_side_t region;
   } side_t;
-
-  // Bead position relative to a node
-  typedef enum logic [1:0] {
-    BEAD_BELOW = 2'd0,
-    BEAD_HERE  = 2'd1,
-    BEAD_ABOVE = 2'd2
-  } bead_pos_e;
 
   // Node status
   typedef struct packed {

@@ -87,6 +87,8 @@ module bk_router
   logic         [     NUM_PORTS-1:0]                ra_next;
   route_t       [     NUM_PORTS-1:0]                ra_route;
   logic         [     NUM_PORTS-1:0][NUM_TURNS-1:0] turn_cand;
+  logic         [     NUM_PORTS-1:0][NUM_TURNS-1:0] next_turn;
+  logic         [     NUM_PORTS-1:0][NUM_TURNS-1:0] front_turn;
   logic         [     NUM_PORTS-1:0]                in_empty;
   logic         [     NUM_PORTS-1:0][NUM_PORTS-1:0] req;
   logic         [     NUM_PORTS-1:0]                grant;
@@ -145,27 +147,33 @@ module bk_router
     .limit_o     (bead_limit)
   );
 
+  // A disabled node takes no part in its neighbors' column segments
+  logic [NUM_DIRS-1:0] bead_conn;
+  assign bead_conn = alive ? conn : '0;
+
   bk_turn_ctl #(
     .BEAD_MIGRATION(BEAD_MIGRATION)
   ) u_turn_ctl (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_i     (bead_init),
-    .cw_init_i  (cw_init),
-    .ccw_init_i (ccw_init),
-    .mask_i     (mask),
-    .conn_i     (conn),
-    .perm_o     (perm),
-    .exp_left_o (exp_left),
-    .exp_right_o(exp_right),
-    .limit_i    (bead_limit),
-    .turn_cand_i(turn_cand),
-    .lock_i     (lock),
-    .bead_side_i(bead_in),
-    .bead_side_o(bead_out),
-    .cw_o       (bead_cw),
-    .ccw_o      (bead_ccw),
-    .move_o     (bead_move)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .init_i      (bead_init),
+    .cw_init_i   (cw_init),
+    .ccw_init_i  (ccw_init),
+    .mask_i      (mask),
+    .conn_i      (bead_conn),
+    .perm_o      (perm),
+    .exp_left_o  (exp_left),
+    .exp_right_o (exp_right),
+    .limit_i     (bead_limit),
+    .turn_cand_i (turn_cand),
+    .next_turn_i (next_turn),
+    .front_turn_i(front_turn),
+    .lock_i      (lock),
+    .bead_side_i (bead_in),
+    .bead_side_o (bead_out),
+    .cw_o        (bead_cw),
+    .ccw_o       (bead_ccw),
+    .move_o      (bead_move)
   );
 
   bk_lfsr u_lfsr (
@@ -221,22 +229,24 @@ module bk_router
       .FIFO_DEPTH(FIFO_DEPTH),
       .IN_PORT   (port_e'(port))
     ) u_in_port (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .enable_i   (in_enable[port]),
-      .wr_ctl_i   (wr_ctl[port]),
-      .wr_data_i  (wr_data[port]),
-      .wr_route_i (wr_route[port]),
-      .credit_o   (in_credit[port]),
-      .locked_i   (in_locked[port]),
-      .pop_i      (pop[port]),
-      .head_ctl_o (head_ctl[port]),
-      .head_data_o(head_data[port]),
-      .ra_valid_o (ra_valid[port]),
-      .ra_next_o  (ra_next[port]),
-      .ra_route_o (ra_route[port]),
-      .turn_cand_o(turn_cand[port]),
-      .empty_o    (in_empty[port])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (in_enable[port]),
+      .wr_ctl_i    (wr_ctl[port]),
+      .wr_data_i   (wr_data[port]),
+      .wr_route_i  (wr_route[port]),
+      .credit_o    (in_credit[port]),
+      .locked_i    (in_locked[port]),
+      .pop_i       (pop[port]),
+      .head_ctl_o  (head_ctl[port]),
+      .head_data_o (head_data[port]),
+      .ra_valid_o  (ra_valid[port]),
+      .ra_next_o   (ra_next[port]),
+      .ra_route_o  (ra_route[port]),
+      .turn_cand_o (turn_cand[port]),
+      .next_turn_o (next_turn[port]),
+      .front_turn_o(front_turn[port]),
+      .empty_o     (in_empty[port])
     );
   end
 

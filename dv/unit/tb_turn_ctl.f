@@ -1,0 +1,1 @@
+tb_turn_ctl.sv
