@@ -300,10 +300,15 @@ Away from fault regions routing is minimal. Each hop moves the head closer
 to its destination, and among the productive directions that the turn
 restrictions allow, the output with more free downstream buffer space is
 chosen. Around fault regions packets follow the detour table of
-``routing.rst``. In a mesh without faults, the
-turn restrictions at their initial positions permit the east-to-south turn
-only in row 0 and the east-to-north turn only in the top row, so a packet
-bound south-east or north-east travels vertically first.
+``routing.rst``. The turn restrictions (beads) start at
+the ends of each column segment, which in a mesh without faults permits the
+east-to-south turn only in row 0 and the east-to-north turn only in the top
+row, so a packet bound south-east or north-east first travels vertically.
+The beads then move under traffic toward the rows where packets wait to
+turn, one row per move. A move permits its new turn four cycles after the
+bead's node decides on it at the earliest, and later while a head that could
+still need the turn it forbids is waiting or a worm holds that turn. Built with ``BEAD_MIGRATION`` at 0, ``bk_noc`` keeps the
+beads at their initial positions.
 
 Reset
 -----
@@ -516,6 +521,5 @@ the pop, and the sender may spend it in that same cycle.
 Not built in this release
 -------------------------
 
-Bead migration (the beads stay at their initial positions), run-time
-retirement (``retire_req_i`` is sampled at the end of reset only) and the
-router register windows.
+Run-time retirement (``retire_req_i`` is sampled at the end of reset only)
+and the router register windows.

@@ -97,7 +97,9 @@ bk_in_port
   ``head_ctl_o.valid`` low when the FIFO is empty. ``turn_cand_o[turn]`` is
   high while any stored head has a candidate output that would make that
   restricted turn at this node (only the west, north and south inputs can
-  produce one). ``empty_o`` is high when the FIFO is empty. Assertions: no
+  produce one). ``next_turn_o`` is the OR of ``next_turn`` over the stored
+  heads, and ``front_turn_o`` the ``next_turn`` of the front entry while it is
+  a head (zero otherwise). ``empty_o`` is high when the FIFO is empty. Assertions: no
   write when full, no pop when empty, flits of one worm contiguous (a head
   only after a tail or at the start, a body or tail only inside a worm).
 
@@ -176,15 +178,124 @@ bk_turn_ctl
   registered: ES when cw is here or above, SW when cw is here or below, EN
   when ccw is here or below, NW when ccw is here or above, each only while
   its bit of ``mask_i`` is clear. A turn is exported to a neighbor only when
-  it is permitted and its output port is connected (``conn_i``): south for
-  ES, north for EN, west for SW and NW. It exports, toward
-  each neighbor, the permissions of the two turns that a packet arriving from
-  that neighbor could take here: toward the west ``left`` is EN and
-  ``right`` is ES, toward the north ``right`` is SW and ``left`` is 1 (SE),
-  toward the south ``left`` is NW and ``right`` is 1 (NE), toward the east both
-  are 1 (WS and WN). The receiver reads these as the LBDR bits
+  it is permitted, its output port is connected (``conn_i``) and no move is
+  fencing it: south for ES, north for EN, west for SW and NW. It exports,
+  toward each neighbor, the permissions of the two turns that a packet
+  arriving from that neighbor could take here: toward the west ``left`` is EN
+  and ``right`` is ES, toward the north ``right`` is SW and ``left`` is 1
+  (SE), toward the south ``left`` is NW and ``right`` is 1 (NE), toward the
+  east both are 1 (WS and WN). The receiver reads these as the LBDR bits
   ``Ren``/``Res`` (from its east neighbor), ``Rsw`` (south neighbor) and
-  ``Rnw`` (north neighbor).
+  ``Rnw`` (north neighbor). The router masks ``conn_i`` with its own
+  ``alive`` bit, so a disabled node takes no part in its neighbors' segments.
+
+  With ``BEAD_MIGRATION`` set (the default) the beads move under traffic by
+  the rules of ``routing.rst``. Each turn has one feeding neighbor, from
+  whose side its packets arrive, and one output:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Turn
+       - Feeding neighbor (input)
+       - Output
+       - Lost by a move
+     * - ES
+       - west
+       - south
+       - cw down
+     * - SW
+       - north
+       - west
+       - cw up
+     * - EN
+       - west
+       - north
+       - ccw up
+     * - NW
+       - south
+       - west
+       - ccw down
+
+  The demand for a turn here is ``turn_cand_i`` of its input, ORed with the
+  feeding neighbor's ``demand`` bit, and dropped when the turn is masked or
+  its output is closed. The node sends ``bead_side_o`` to each neighbor from
+  registers:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Field
+       - Sent toward
+       - Content
+     * - ``pos``
+       - north, south
+       - Both bead positions, for the neighbor's assertions
+     * - ``demand``
+       - east (ES, EN), south (SW), north (NW)
+       - OR of ``next_turn_i`` over the inputs, one cycle late
+     * - ``ack``
+       - east (ES, EN), south (SW), north (NW)
+       - High when no input is locked toward that neighbor with a head at its
+         front (``front_turn_i``) that names the turn, one cycle late
+     * - ``req``
+       - north, south
+       - Per bead, the request line toward the bead
+     * - ``pass``
+       - north, south
+       - Per bead, one pulse that hands the bead to the receiver
+
+  A node whose bead is below it drives ``req`` south when it has demand for
+  the bead's low turn (ES for cw, NW for ccw) or ``req`` arrives from the
+  north, and a node whose bead is above it drives ``req`` north for the high
+  turn (SW for cw, EN for ccw) or a ``req`` from the south. The bead node is
+  idle until it sees a request and has no demand for either turn of the bead.
+  It then starts a move up when ``req`` comes from the north and
+  ``limit_i`` does not stop the bead going up, else a move down on the same
+  terms from the south. A move runs in three states:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - State
+       - Cycles
+       - Work
+     * - ``MOVE_IDLE``
+       - 
+       - The decision cycle sets the fence in the export registers.
+     * - ``MOVE_FENCE``
+       - 1
+       - The turn T that the move forbids is not exported. The feeding
+         neighbor sees the withdrawal and registers its ``ack``. An ``ack``
+         arriving in this cycle is ignored, because it was formed before the
+         withdrawal was seen.
+     * - ``MOVE_ACK``
+       - 1 or more
+       - Commit in the first cycle with ``ack`` for T (or no feeding
+         neighbor), no ``turn_cand_i`` for T and no lock from T's input to
+         T's output.
+
+  At the commit the bead's position becomes above or below, ``perm_o`` loses
+  T one cycle later, and ``pass`` goes to the neighbor, which takes the bead
+  in the next cycle and permits its new turn in the cycle after. T stays
+  permitted here until the commit, so heads already here keep it. The
+  ``ack`` is what covers a head that the feeding neighbor has granted toward
+  this node and not yet sent, because such a head can wait for a credit for
+  any number of cycles. A head that the neighbor has not granted loses T
+  from its legal set as soon as the withdrawal arrives, and ``bk_route``
+  then chooses again. ``move_o`` pulses once for each committed move (twice
+  when both beads leave in one cycle). ``init_i`` overrides the positions,
+  the moves, the requests and the passes. With ``BEAD_MIGRATION`` clear only
+  ``pos`` is sent and the beads change only on ``init_i``.
+
+  Assertions: a pass arrives only from the side of the bead, a move state
+  only at the bead node, a bead leaves only with T drained, the feeding
+  neighbor's ``ack`` present, T withheld from the export in the cycle
+  before the commit, in the commit cycle and after it, and no stop in ``limit_i`` in its way; a bead moves one
+  node at a time; outside the three cycles around ``init_i`` and the cycle of
+  a pass, the positions agree with the north neighbor's and the two nodes form
+  no right boundary (ES above SW, EN below NW); the permissions, exports and
+  masks agree as above.
 
 bk_region
   Samples ``harvest_i | retire_req_i`` in the first cycle after reset to form

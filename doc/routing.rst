@@ -232,6 +232,63 @@ never moved to a node where the masks leave its turns forbidden.
      - column ``e``
      - cw at ``y_hi`` or below, ccw at m or above
 
+Bead migration
+~~~~~~~~~~~~~~
+
+The beads move under traffic, one node at a time, toward the turns that
+packets would like to take, as the paper's turn-model section describes.
+Every node knows where each bead of its segment is: here, above or below.
+A move changes that state at exactly two adjacent nodes, so no signal runs
+along a whole column.
+
+A node has demand for a restricted turn when a head stored at the node could
+take it there, or when a head stored at the neighbor that feeds the turn
+could take it at the node (ES and EN are fed from the west, SW from the
+north, NW from the south). Demand includes turns that are already permitted.
+A turn that the node's masks forbid, or whose output leads to a disabled
+node, is never demanded.
+
+Demand that the bead's position refuses travels toward the bead along the
+segment, one node per cycle: ES demand above the cw bead and NW demand above
+the ccw bead go down, SW demand below the cw bead and EN demand below the
+ccw bead go up. Requests stop at the ends of the segment. The bead node
+serves in this order:
+
+#. its own demand for either turn of the bead, by staying;
+#. a request from above, by moving up;
+#. a request from below, by moving down.
+
+A request that would move the bead past a stop of its limits is not served,
+and a lower request can then be.
+
+Moving a bead off node k forbids one turn T at k: SW for cw up, ES for cw
+down, EN for ccw up and NW for ccw down. The feeding neighbor of T may have
+granted a head toward k that will need T there, and such a head can wait for
+a credit for any number of cycles. So a move takes four steps:
+
+#. Fence: k withdraws T from the LBDR bit it exports to the feeding
+   neighbor. Heads already at k can still take T.
+#. Acknowledge: the feeding neighbor answers once it has seen the
+   withdrawal and holds no head that is granted toward k, could take T there
+   and has not yet been sent.
+#. Drain: k waits until none of its stored heads could take T and no worm
+   holds T.
+#. Commit: k forbids T and hands the bead to its neighbor, which permits its
+   new turn one cycle later. In the cycle between, only a subset of the old
+   turns is permitted.
+
+A head at the feeding neighbor that is not yet granted loses the candidate
+toward k as soon as the withdrawal arrives, because the route checks the LBDR
+bits in every cycle until its grant, and then chooses again. This is what
+prevents design review finding 2.
+
+A demand can wait for ever behind demand of higher priority. That costs
+adaptivity only, because every packet keeps a legal path with the beads
+anywhere within their limits. A new bead initialization (after a recompute)
+replaces the positions and ends every move and request. The network is empty
+then. A build without migration keeps the beads where initialization placed
+them.
+
 Routing
 -------
 

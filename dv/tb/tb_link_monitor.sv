@@ -4,11 +4,12 @@ module tb_link_monitor
   import bk_pkg::*;
   import tb_noc_pkg::*;
 #(
-  parameter  int unsigned COLS    = 4,
-  parameter  int unsigned ROWS    = 4,
-  parameter  int unsigned FLIT_W  = 64,
-  localparam int unsigned TILES   = COLS * ROWS,
-  localparam int unsigned ENTRIES = TILES * NUM_PORTS * TILES
+  parameter  int unsigned COLS           = 4,
+  parameter  int unsigned ROWS           = 4,
+  parameter  int unsigned FLIT_W         = 64,
+  parameter  bit          BEAD_MIGRATION = 1'b1,
+  localparam int unsigned TILES          = COLS * ROWS,
+  localparam int unsigned ENTRIES        = TILES * NUM_PORTS * TILES
 ) (
   input logic                                            clk_i,
   input logic                                            rst_ni,
@@ -21,27 +22,30 @@ module tb_link_monitor
 );
 
   localparam logic [7:0] UNLOADED = 8'hFF;
+  // Candidate field of a route.hex word
+  localparam int unsigned ROUTE_CAND = 13;
   localparam int unsigned TO_NORTH = int'(PORT_NORTH);
   localparam int unsigned TO_EAST = int'(PORT_EAST);
   localparam int unsigned TO_SOUTH = int'(PORT_SOUTH);
   localparam int unsigned TO_WEST = int'(PORT_WEST);
   localparam int unsigned TO_LOCAL = int'(PORT_LOCAL);
 
-  logic        [7:0] legal        [ENTRIES];
-  bit                table_loaded;
-  string             table_path;
+  logic        [ 7:0] legal        [ENTRIES];
+  logic        [35:0] route_word   [ENTRIES];
+  bit                 table_loaded;
+  string              table_path;
 
   // Track the open worm of each link
-  bit                worm_open    [  TILES]      [NUM_DIRS];
-  int unsigned       worm_dst     [  TILES]      [NUM_DIRS];
-  bit                ej_open      [  TILES];
+  bit                 worm_open    [  TILES]      [NUM_DIRS];
+  int unsigned        worm_dst     [  TILES]      [NUM_DIRS];
+  bit                 ej_open      [  TILES];
 
   // Track each head's next router and input port by packet id
-  int unsigned       hop_node     [int unsigned];
-  int unsigned       hop_port     [int unsigned];
+  int unsigned        hop_node     [int unsigned];
+  int unsigned        hop_port     [int unsigned];
 
-  int unsigned       link_flits;
-  int unsigned       checked_hops;
+  int unsigned        link_flits;
+  int unsigned        checked_hops;
 
   function automatic int unsigned distance(int unsigned from_tile, int unsigned to_tile);
     int from_x = int'(from_tile % COLS);
@@ -111,11 +115,17 @@ module tb_link_monitor
     end
 
     if (env.check_grants && int'(head.dst.x) < COLS && int'(head.dst.y) < ROWS) begin
-      mask = legal[(node*NUM_PORTS+in_port)*TILES+dst];
+      // With moving beads the legal set depends on the bead state at the grant, so
+      // only the model's static candidates are checked here
+      if (BEAD_MIGRATION) begin
+        mask = 8'(route_word[(node*NUM_PORTS+in_port)*TILES+dst][ROUTE_CAND+:NUM_PORTS]);
+      end else begin
+        mask = legal[(node*NUM_PORTS+in_port)*TILES+dst];
+      end
       checked_hops++;
       if (!mask[out_port]) begin
         env.fail($sformatf(
-                 "packet %0d at router %0d from %s to tile %0d took %s, legal set 0x%02h",
+                 "packet %0d at router %0d from %s to tile %0d took %s, %s 0x%02h",
                  id,
                  node,
                  port_name(
@@ -125,6 +135,7 @@ module tb_link_monitor
                  port_name(
                      out_port
                  ),
+                 BEAD_MIGRATION ? "candidates" : "legal set",
                  mask
                  ));
       end
@@ -146,6 +157,18 @@ module tb_link_monitor
       $readmemh(table_path, legal);
       table_loaded = (legal[0] != UNLOADED) && (legal[ENTRIES-1] != UNLOADED);
       if (table_loaded) $display("monitor: legal sets loaded from %s", table_path);
+      if (BEAD_MIGRATION) begin
+        string route_path;
+        route_path = {table_path.substr(0, table_path.len() - 10), "route.hex"};
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) route_word[entry] = '1;
+        $readmemh(route_path, route_word);
+        table_loaded = table_loaded && (route_word[0] != '1) && (route_word[ENTRIES-1] != '1);
+        if (table_loaded)
+          $display(
+              "monitor: beads migrate, so hops are checked against the static candidates of %s",
+              route_path
+          );
+      end
     end
   end
 

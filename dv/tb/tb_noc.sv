@@ -5,10 +5,11 @@ module tb_noc
   import tb_noc_pkg::*;
   import tb_pattern_pkg::fault_pattern_t;
 #(
-  parameter int unsigned COLS       = 4,
-  parameter int unsigned ROWS       = 4,
-  parameter int unsigned FLIT_W     = 64,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 4,
+  parameter int unsigned ROWS           = 4,
+  parameter int unsigned FLIT_W         = 64,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          BEAD_MIGRATION = 1'b1
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -86,10 +87,11 @@ module tb_noc
   end
 
   bk_noc #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -157,9 +159,10 @@ module tb_noc
   );
 
   tb_link_monitor #(
-    .COLS  (COLS),
-    .ROWS  (ROWS),
-    .FLIT_W(FLIT_W)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) u_monitor (
     .clk_i      (clk),
     .rst_ni     (rst_n),
