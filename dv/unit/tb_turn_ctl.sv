@@ -194,6 +194,7 @@ module tb_turn_ctl;
   bit                                         arrive         [    NODES] [NUM_BEADS];
   bit                                         arrive_next    [    NODES] [NUM_BEADS];
   bit                                         fencing        [    NODES] [NUM_BEADS];
+  bit                                         due_move       [    NODES] [NUM_BEADS];
   int unsigned                                fence_turn     [    NODES] [NUM_BEADS];
   int unsigned                                fence_start    [    NODES] [NUM_BEADS];
   int unsigned                                starve         [NUM_BEADS] [    NODES];
@@ -464,7 +465,19 @@ module tb_turn_ctl;
                  ));
           end
           ref_pos[y][bead] = seen;
+        end else if (due_move[y][bead]) begin
+          fail($sformatf(
+               "node %0d: %s bead held its move with %s drained and acknowledged",
+               y,
+               bead_name(
+                   bead
+               ),
+               turn_name(
+                   fence_turn[y][bead]
+               )
+               ));
         end
+        due_move[y][bead] = 1'b0;
       end
 
       // Permissions follow the reference beads and masks
@@ -505,6 +518,11 @@ module tb_turn_ctl;
         end
       end
       for (int unsigned bead = 0; bead < NUM_BEADS; bead++) begin
+        // A fence seen for a cycle with nothing in the channel now or in the last
+        // cycle leaves the feeder's ack and the drain met, so the move commits now
+        due_move[y][bead] = fencing[y][bead] && cycle - fence_start[y][bead] >= 1
+                         && !busy_hist[hist(1)][y][fence_turn[y][bead]] &&
+            !busy_hist[hist(0)][y][fence_turn[y][bead]];
         if (fencing[y][bead] && cycle - fence_start[y][bead] > MOVE_LIMIT) begin
           fail($sformatf(
                "node %0d: %s move fenced at cycle %0d never committed",
@@ -722,6 +740,7 @@ module tb_turn_ctl;
         arrive[y][bead]      = 1'b0;
         arrive_next[y][bead] = 1'b0;
         fencing[y][bead]     = 1'b0;
+        due_move[y][bead]    = 1'b0;
         starve[bead][y]      = 0;
       end
     end
