@@ -5,10 +5,11 @@ module tb_noc
   import tb_noc_pkg::*;
   import tb_pattern_pkg::fault_pattern_t;
 #(
-  parameter int unsigned COLS       = 4,
-  parameter int unsigned ROWS       = 4,
-  parameter int unsigned FLIT_W     = 64,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 4,
+  parameter int unsigned ROWS           = 4,
+  parameter int unsigned FLIT_W         = 64,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          BEAD_MIGRATION = 1'b1
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -86,10 +87,11 @@ module tb_noc
   end
 
   bk_noc #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -169,6 +171,43 @@ module tb_noc
     .ej_tready_i(ej_tready),
     .ej_tdata_i (ej_tdata),
     .ej_tlast_i (ej_tlast)
+  );
+
+  // Tap every turn controller and allocator for the bead monitor
+  wire  [TILES-1:0]                               alive_tap;
+  wire  [TILES-1:0][NUM_TURNS-1:0]                perm_tap;
+  wire  [TILES-1:0][          1:0]                cw_tap;
+  wire  [TILES-1:0][          1:0]                ccw_tap;
+  wire  [TILES-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
+  logic                                           bead_check;
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_bead_tap
+    assign alive_tap[tile] = dut.side_out[tile][NORTH].alive;
+    assign perm_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.perm_o;
+    assign cw_tap[tile]    = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.cw_o;
+    assign ccw_tap[tile]   = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.ccw_o;
+    assign lock_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_alloc.lock_o;
+  end
+
+  // Arm the bead monitor once the first ingress opens, when every bead is loaded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bead_check <= 1'b0;
+    else if (inj_tready != '0) bead_check <= 1'b1;
+  end
+
+  tb_bead_monitor #(
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
+  ) u_bead_monitor (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .check_i(bead_check),
+    .alive_i(alive_tap),
+    .perm_i (perm_tap),
+    .cw_i   (cw_tap),
+    .ccw_i  (ccw_tap),
+    .lock_i (lock_tap)
   );
 
   // Check outputs during reset and unrequested acknowledges
@@ -909,6 +948,7 @@ module tb_noc
     end
     $display("%0d grant checks, %0d link flits, %0d cycles", u_monitor.checked_hops,
              u_monitor.link_flits, env.cycle);
+    u_bead_monitor.summary();
     if (env.errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
