@@ -363,6 +363,19 @@ module tb_bead_monitor
     return total;
   endfunction
 
+  // Name every kind seen since the last clear, in a fixed order
+  function automatic string kinds_seen();
+    string text;
+    text = "";
+    for (int kind = 0; kind < VIOLATION_KINDS; kind++) begin
+      if (violations[kind] != 0) begin
+        text = (text == "") ?
+            kind_name(violation_e'(kind)) : {text, ", ", kind_name(violation_e'(kind))};
+      end
+    end
+    return text;
+  endfunction
+
   function automatic void clear_violations();
     foreach (violations[kind]) violations[kind] = 0;
   endfunction

@@ -850,6 +850,134 @@ module tb_noc
     end
   endtask
 
+  // Check what the bead monitor reports for one planted fault, then clear it
+  function automatic void expect_planted(string fault, string expected);
+    string seen;
+    seen = u_bead_monitor.kinds_seen();
+    if (seen != expected) begin
+      env.fail($sformatf("bead monitor on %s: reported '%s', expected '%s'", fault, seen, expected
+               ));
+    end else begin
+      $display("cycle %0d: bead monitor on %s: reported '%s' as expected", env.cycle, fault, seen);
+    end
+    u_bead_monitor.clear_violations();
+  endfunction
+
+  // Plant faults on the taps of column 1 and check that the bead monitor names each one
+  task automatic test_bead_monitor();
+    localparam int unsigned ROW0 = 1;
+    localparam int unsigned ROW1 = COLS + 1;
+    localparam int unsigned ROW2 = (ROWS > 2) ? 2 * COLS + 1 : COLS + 1;
+    string moved = BEAD_MIGRATION ? "" : "bead moved without migration";
+    if (ROWS < 3) begin
+      env.fail("the bead monitor self-test needs three rows");
+      return;
+    end
+    u_bead_monitor.expect_violations = 1'b1;
+    u_bead_monitor.clear_violations();
+    repeat (4) @(posedge clk);
+    expect_planted("the booted mesh", "");
+
+    // Open a right boundary of each kind
+    force perm_tap[ROW1][TURN_ES] = 1'b1;
+    repeat (3) @(posedge clk);
+    release perm_tap[ROW1][TURN_ES];
+    repeat (3) @(posedge clk);
+    expect_planted("ES at (1,1) above SW at (1,0)", "clockwise right boundary");
+    force perm_tap[ROW0][TURN_EN] = 1'b1;
+    repeat (3) @(posedge clk);
+    release perm_tap[ROW0][TURN_EN];
+    repeat (3) @(posedge clk);
+    expect_planted("EN at (1,0) below NW at (1,1)", "counter-clockwise right boundary");
+
+    // Drop every permission of one node, which is always safe
+    force perm_tap[ROW0] = '0;
+    repeat (3) @(posedge clk);
+    release perm_tap[ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("no permission at (1,0)", "");
+
+    // Break the bead views
+    force cw_tap[ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a second cw bead at (1,1)", "bead view");
+    force cw_tap[ROW0] = BEAD_BELOW;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("the cw bead below the segment", "bead view");
+
+    // Commit a move that never settles, one that settles after a cycle, and a jump
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    repeat (6) @(posedge clk);
+    release cw_tap[ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead between rows 0 and 1 for six cycles",
+                   BEAD_MIGRATION ? "bead transit" : "bead transit, bead moved without migration");
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    @(posedge clk);
+    force cw_tap[ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW0];
+    release cw_tap[ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw move from row 0 to row 1 and back", moved);
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    force cw_tap[ROW1] = BEAD_ABOVE;
+    force cw_tap[ROW2] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW0];
+    release cw_tap[ROW1];
+    release cw_tap[ROW2];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead jumping two rows",
+                   BEAD_MIGRATION ? "bead step" : "bead step, bead moved without migration");
+
+    // Withdraw a turn under a worm, and one without
+    force lock_tap[ROW0][WEST][SOUTH] = 1'b1;
+    repeat (2) @(posedge clk);
+    force perm_tap[ROW0][TURN_ES] = 1'b0;
+    repeat (2) @(posedge clk);
+    release lock_tap[ROW0][WEST][SOUTH];
+    release perm_tap[ROW0][TURN_ES];
+    repeat (3) @(posedge clk);
+    expect_planted("ES at (1,0) withdrawn under a worm", "turn withdrawn under a worm");
+    force lock_tap[ROW0][WEST][SOUTH] = 1'b1;
+    repeat (2) @(posedge clk);
+    release lock_tap[ROW0][WEST][SOUTH];
+    force perm_tap[ROW0][TURN_ES] = 1'b0;
+    repeat (2) @(posedge clk);
+    release perm_tap[ROW0][TURN_ES];
+    repeat (3) @(posedge clk);
+    expect_planted("ES at (1,0) withdrawn after the worm left", "");
+
+    // Boot with the cw bead of column 1 one row up
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    force cw_tap[ROW1] = BEAD_HERE;
+    assert_reset(4);
+    release_reset();
+    fork
+      begin
+        @(posedge bead_check);
+        repeat (2) @(posedge clk);
+        release cw_tap[ROW0];
+        release cw_tap[ROW1];
+      end
+      wait_boot();
+    join
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead on row 1 at boot",
+                   BEAD_MIGRATION ? "initial bead" : "initial bead, bead moved without migration");
+
+    // Run traffic with the monitor failing again
+    u_bead_monitor.expect_violations = 1'b0;
+    env.random_knobs(1, 1);
+    env.queue_uniform(20 * TILES, 0, 1);
+    drain("traffic after the self-test");
+  endtask
+
   // Disable one corner tile at boot, by fuse or by a held retire request
   task automatic test_disabled_tile(bit by_request, int unsigned count);
     int unsigned corner = $urandom_range(3, 0);
@@ -938,6 +1066,7 @@ module tb_noc
       "flows":             test_flows();
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
+      "bead_monitor":      test_bead_monitor();
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 
