@@ -365,11 +365,14 @@ module tb_noc
   task automatic load_pattern();
     string folder;
     string problem;
-    if (!$value$plusargs("REGIONS=%s", folder)) begin
+    if (tb_pattern_pkg::is_fixed(pattern_name)) begin
+      problem = tb_pattern_pkg::fixed(pattern_name, COLS, ROWS, pattern);
+    end else if (!$value$plusargs("REGIONS=%s", folder)) begin
       env.fail($sformatf("pattern %s needs the region tables (+REGIONS)", pattern_name));
       return;
+    end else begin
+      problem = tb_pattern_pkg::load(folder, pattern_name, COLS, ROWS, pattern);
     end
-    problem = tb_pattern_pkg::load(folder, pattern_name, COLS, ROWS, pattern);
     if (problem != "") begin
       env.fail(problem);
       return;
@@ -978,6 +981,202 @@ module tb_noc
     drain("traffic after the self-test");
   endtask
 
+  function automatic int unsigned tile_at(int unsigned x, int unsigned y);
+    return y * COLS + x;
+  endfunction
+
+  // Drain one phase of bead traffic and check that every packet of it arrived
+  task automatic drain_counted(string phase, int unsigned sent);
+    int unsigned delivered_before = env.delivered_count;
+    drain(phase);
+    if (env.delivered_count - delivered_before != sent) begin
+      env.fail($sformatf(
+               "%s: %0d packets delivered, expected %0d",
+               phase,
+               env.delivered_count - delivered_before,
+               sent
+               ));
+    end
+    $display("cycle %0d: %s: %0d cw and %0d ccw bead moves so far", env.cycle, phase,
+             u_bead_monitor.cw_moves, u_bead_monitor.ccw_moves);
+  endtask
+
+  // Send every enabled tile to its transpose in rounds, which asks for ES below the diagonal
+  task automatic test_bead_transpose();
+    int unsigned rounds = 40;
+    int unsigned sent = 0;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    env.random_knobs(1, 1);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned src = 0; src < TILES; src++) begin
+        int unsigned dst = tile_at((src / COLS) % COLS, (src % COLS) % ROWS);
+        if (env.tile_disabled[src] || env.tile_disabled[dst]) continue;
+        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+        sent++;
+      end
+    end
+    drain_counted("transpose", sent);
+  endtask
+
+  // Send a share of the traffic to one tile and the rest uniformly
+  task automatic test_bead_hotspot();
+    string       hot_text;
+    int unsigned hot_x = COLS / 2;
+    int unsigned hot_y = ROWS / 2;
+    int unsigned hot_pct = 40;
+    int unsigned count = 100 * TILES;
+    int unsigned hot;
+    if ($value$plusargs("HOTSPOT=%s", hot_text)) begin
+      if ($sscanf(hot_text, "%d,%d", hot_x, hot_y) != 2 || hot_x >= COLS || hot_y >= ROWS) begin
+        env.fail($sformatf("cannot read hotspot '%s'", hot_text));
+        return;
+      end
+    end
+    void'($value$plusargs("PACKETS=%d", count));
+    hot = tile_at(hot_x, hot_y);
+    if (env.tile_disabled[hot]) begin
+      env.fail($sformatf("hotspot (%0d,%0d) is disabled", hot_x, hot_y));
+      return;
+    end
+    $display("hotspot (%0d,%0d) takes %0d %% of %0d packets", hot_x, hot_y, hot_pct, count);
+    env.random_knobs(1, 1);
+    env.ej_ready_pct[hot] = 100;
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src = env.pick_source();
+      int unsigned dst = env.chance(hot_pct) ? hot : env.pick_destination(src);
+      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+    end
+    drain_counted("hotspot", count);
+  endtask
+
+  // Send only to destinations that need a restricted turn, around any fault regions
+  task automatic test_bead_turns();
+    int unsigned count = 60 * TILES;
+    int unsigned sent = 0;
+    void'($value$plusargs("PACKETS=%d", count));
+    env.random_knobs(1, 1);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src = env.pick_source();
+      int unsigned dst;
+      int unsigned tries = 0;
+      do begin
+        dst = env.pick_destination(src);
+        tries++;
+      end while (tries < 20 && (dst % COLS == src % COLS || dst / COLS == src / COLS));
+      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+      sent++;
+    end
+    drain_counted("turning traffic", sent);
+  endtask
+
+  // Hold SW at (2,0) with slow 16-flit worms while eastbound traffic asks for ES at (2,1)
+  task automatic test_bead_held_turn();
+    int unsigned slow_tile = tile_at(0, 0);
+    int unsigned corner = tile_at(2, 0);
+    int unsigned sent = 0;
+    int unsigned held;
+    if (COLS != 4 || ROWS != 4) begin
+      env.fail("the held-turn test is written for a 4x4 mesh");
+      return;
+    end
+    env.random_knobs(0, 0);
+    env.ej_ready_pct[slow_tile]     = 4;
+    env.ej_ready_pct[tile_at(1, 0)] = 4;
+    for (int unsigned round = 0; round < 12; round++) begin
+      void'(env.send_to(tile_at(2, 1), slow_tile, PACKET_MAX_LEN));
+      void'(env.send_to(tile_at(2, 2), tile_at(1, 0), PACKET_MAX_LEN));
+      sent += 2;
+      for (int unsigned repeat_index = 0; repeat_index < 4; repeat_index++) begin
+        void'(env.send_to(tile_at(0, 1), tile_at(3, 0), 4));
+        void'(env.send_to(tile_at(1, 1), tile_at(3, 0), 4));
+        void'(env.send_to(tile_at(0, 2), tile_at(3, 1), 4));
+        void'(env.send_to(tile_at(1, 2), tile_at(2, 0), 2));
+        sent += 4;
+      end
+    end
+    drain_counted("SW held at (2,0) under ES demand at (2,1)", sent);
+
+    // Show that the worms held the turn the cw bead would give up
+    held = u_bead_monitor.lock_cycles[corner][TURN_SW];
+    $display("SW at (2,0) held by a worm for %0d cycles", held);
+    if (held < 200) env.fail($sformatf("SW at (2,0) held for only %0d cycles", held));
+  endtask
+
+  // Replay the first review's second finding: a head from the north at (2,1) for (0,0) whose
+  // south output is held by a slow worm, while ES demand at (2,1) pulls the cw bead up
+  task automatic test_bead_finding2();
+    int unsigned slow_tile = tile_at(2, 0);
+    int unsigned junction = tile_at(2, 1);
+    int unsigned sent = 0;
+    int unsigned south_held = 0;
+    bit          done = 1'b0;
+    if (COLS != 4 || ROWS != 4) begin
+      env.fail("the finding-2 test is written for a 4x4 mesh");
+      return;
+    end
+    env.random_knobs(0, 0);
+    env.ej_ready_pct[slow_tile] = 4;
+    for (int unsigned round = 0; round < 10; round++) begin
+      void'(env.send_to(tile_at(2, 3), slow_tile, PACKET_MAX_LEN));
+      sent++;
+      for (int unsigned repeat_index = 0; repeat_index < 3; repeat_index++) begin
+        void'(env.send_to(tile_at(2, 2), tile_at(0, 0), 4));
+        void'(env.send_to(tile_at(0, 1), tile_at(3, 0), 4));
+        void'(env.send_to(tile_at(1, 1), tile_at(3, 0), 4));
+        void'(env.send_to(tile_at(1, 1), slow_tile, 1));
+        sent += 4;
+      end
+    end
+
+    // Count the cycles in which the slow worm holds the south output of (2,1)
+    fork
+      begin
+        drain_counted("finding 2 replay", sent);
+        done = 1'b1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        if (lock_tap[junction][NORTH][SOUTH]) south_held++;
+      end
+    join
+    $display("south output of (2,1) held from the north for %0d cycles", south_held);
+    if (south_held < 200)
+      env.fail($sformatf("south output of (2,1) held for only %0d cycles", south_held));
+  endtask
+
+  // Boot a mesh whose formation disables every tile: every packet is refused, none delivered
+  task automatic test_all_disabled();
+    int unsigned count = 0;
+    if (env.enabled_tiles() != 0) begin
+      env.fail($sformatf("pattern leaves %0d tiles enabled", env.enabled_tiles()));
+      return;
+    end
+    env.random_knobs(1, 1);
+    for (int unsigned src = 0; src < TILES; src++) begin
+      for (int unsigned dst = 0; dst < TILES; dst++) begin
+        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1)));
+        count++;
+      end
+      void'(env.send(src, 15, 15, 0, 3));
+      count++;
+    end
+    drain("every tile disabled");
+    if (env.delivered_count != 0 || env.refused_count != count || env.err_count != count) begin
+      env.fail($sformatf(
+               "%0d delivered, %0d refused, %0d error responses, expected 0, %0d, %0d",
+               env.delivered_count,
+               env.refused_count,
+               env.err_count,
+               count,
+               count
+               ));
+    end
+    if (u_monitor.link_flits != 0) begin
+      env.fail($sformatf(
+               "%0d flits on the links of a mesh with no enabled tile", u_monitor.link_flits));
+    end
+  endtask
+
   // Disable one corner tile at boot, by fuse or by a held retire request
   task automatic test_disabled_tile(bit by_request, int unsigned count);
     int unsigned corner = $urandom_range(3, 0);
@@ -1067,6 +1266,12 @@ module tb_noc
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
       "bead_monitor":      test_bead_monitor();
+      "bead_transpose":    test_bead_transpose();
+      "bead_hotspot":      test_bead_hotspot();
+      "bead_turns":        test_bead_turns();
+      "bead_held_turn":    test_bead_held_turn();
+      "bead_finding2":     test_bead_finding2();
+      "all_disabled":      test_all_disabled();
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -123,6 +123,37 @@ package tb_pattern_pkg;
     return "";
   endfunction
 
+  // Patterns that the model refuses to form, with the status that the interface
+  // specification gives for them
+  function automatic bit is_fixed(string name);
+    return name == "all-disabled";
+  endfunction
+
+  function automatic string fixed(string name, int unsigned cols, int unsigned rows,
+                                  output fault_pattern_t pattern);
+    pattern.name          = name;
+    pattern.cols          = cols;
+    pattern.rows          = rows;
+    pattern.enabled_count = 0;
+    pattern.bisection     = -1.0;
+    pattern.channel_load  = -1.0;
+    for (int unsigned tile = 0; tile < MAX_TILES; tile++) begin
+      pattern.harvest[tile]    = 1'b0;
+      pattern.retire[tile]     = 1'b0;
+      pattern.enabled[tile]    = 1'b0;
+      pattern.sacrificed[tile] = 1'b0;
+    end
+
+    // Fuse one diagonal tile of a 2x2 mesh and hold the other in retirement
+    if (name == "all-disabled") begin
+      if (cols != 2 || rows != 2) return $sformatf("pattern %s needs a 2x2 mesh", name);
+      pattern.harvest[0] = 1'b1;
+      pattern.retire[3]  = 1'b1;
+      return "";
+    end
+    return $sformatf("no fixed pattern %s", name);
+  endfunction
+
   // Print the mesh, north row first: X faulty, s sacrificed, x absorbed, . enabled
   function automatic void print_map(fault_pattern_t pattern);
     for (int y = int'(pattern.rows) - 1; y >= 0; y--) begin
