@@ -4,20 +4,22 @@ module tb_link_monitor
   import bk_pkg::*;
   import tb_noc_pkg::*;
 #(
-  parameter  int unsigned COLS    = 4,
-  parameter  int unsigned ROWS    = 4,
-  parameter  int unsigned FLIT_W  = 64,
-  localparam int unsigned TILES   = COLS * ROWS,
-  localparam int unsigned ENTRIES = TILES * NUM_PORTS * TILES
+  parameter  int unsigned COLS           = 4,
+  parameter  int unsigned ROWS           = 4,
+  parameter  int unsigned FLIT_W         = 64,
+  parameter  bit          BEAD_MIGRATION = 1'b0,
+  localparam int unsigned TILES          = COLS * ROWS,
+  localparam int unsigned ENTRIES        = TILES * NUM_PORTS * TILES
 ) (
-  input logic                                            clk_i,
-  input logic                                            rst_ni,
-  input link_ctl_t [TILES-1:0][NUM_DIRS-1:0]             link_ctl_i,
-  input logic      [TILES-1:0][NUM_DIRS-1:0][FLIT_W-1:0] link_data_i,
-  input logic      [TILES-1:0]                           ej_tvalid_i,
-  input logic      [TILES-1:0]                           ej_tready_i,
-  input logic      [TILES-1:0][  FLIT_W-1:0]             ej_tdata_i,
-  input logic      [TILES-1:0]                           ej_tlast_i
+  input logic                                             clk_i,
+  input logic                                             rst_ni,
+  input link_ctl_t [TILES-1:0][ NUM_DIRS-1:0]             link_ctl_i,
+  input logic      [TILES-1:0][ NUM_DIRS-1:0][FLIT_W-1:0] link_data_i,
+  input logic      [TILES-1:0]                            ej_tvalid_i,
+  input logic      [TILES-1:0]                            ej_tready_i,
+  input logic      [TILES-1:0][   FLIT_W-1:0]             ej_tdata_i,
+  input logic      [TILES-1:0]                            ej_tlast_i,
+  input logic      [TILES-1:0][NUM_TURNS-1:0]             perm_i
 );
 
   localparam logic [7:0] UNLOADED = 8'hFF;
@@ -82,6 +84,58 @@ module tb_link_monitor
     return int'(head.dst.y) * COLS + int'(head.dst.x);
   endfunction
 
+  // Static routes of the model, for the legal sets under moved beads
+  localparam int unsigned ROUTE_W = 36;
+  localparam int unsigned LEGAL_NAME_CHARS = 9;
+  localparam int unsigned ROUTE_FORCED = 8;
+  localparam int unsigned ROUTE_CAND = 13;
+  logic        [ROUTE_W-1:0]                route           [ENTRIES];
+  bit                                       route_loaded;
+  logic        [  TILES-1:0][NUM_TURNS-1:0] perm_q;
+  int unsigned                              moved_bead_hops;
+
+  // Name the restricted turn from one input to one output, or return NUM_TURNS for none
+  function automatic int unsigned turn_of(int unsigned in_port, int unsigned out_port);
+    if (in_port == TO_WEST && out_port == TO_SOUTH) return TURN_ES;
+    if (in_port == TO_NORTH && out_port == TO_WEST) return TURN_SW;
+    if (in_port == TO_WEST && out_port == TO_NORTH) return TURN_EN;
+    if (in_port == TO_SOUTH && out_port == TO_WEST) return TURN_NW;
+    return NUM_TURNS;
+  endfunction
+
+  // Check a hop while beads move: the output must be a static candidate of the model, and a
+  // restricted turn that is not forced must be permitted at the node in the cycle the head left
+  // the FIFO. The lock keeps that permission from the grant on. The neighbor's turn is checked at
+  // the next hop, where the head takes it.
+  function automatic void check_moved_hop(int unsigned id, int unsigned node, int unsigned in_port,
+                                          int unsigned dst, int unsigned out_port,
+                                          bit initial_legal);
+    logic        [ROUTE_W-1:0] word;
+    int unsigned               turn;
+    bit                        legal_now;
+    word = route[(node*NUM_PORTS+in_port)*TILES+dst];
+    turn = turn_of(in_port, out_port);
+    legal_now = word[ROUTE_CAND+out_port] &&
+        (word[ROUTE_FORCED+out_port] || turn == NUM_TURNS || perm_q[node][turn]);
+    if (legal_now && !initial_legal) moved_bead_hops++;
+    if (!legal_now) begin
+      env.fail($sformatf(
+               "packet %0d at router %0d from %s to tile %0d took %s: %s",
+               id,
+               node,
+               port_name(
+                   in_port
+               ),
+               dst,
+               port_name(
+                   out_port
+               ),
+               word[ROUTE_CAND+out_port] ?
+               "its restricted turn is not permitted there" : "not a candidate of the model"
+               ));
+    end
+  endfunction
+
   // Check one hop against the reference model's legal set
   function automatic void check_hop(int unsigned id, head_t head, int unsigned node,
                                     int unsigned out_port);
@@ -113,7 +167,9 @@ module tb_link_monitor
     if (env.check_grants && int'(head.dst.x) < COLS && int'(head.dst.y) < ROWS) begin
       mask = legal[(node*NUM_PORTS+in_port)*TILES+dst];
       checked_hops++;
-      if (!mask[out_port]) begin
+      if (BEAD_MIGRATION) begin
+        check_moved_hop(id, node, in_port, dst, out_port, mask[out_port]);
+      end else if (!mask[out_port]) begin
         env.fail($sformatf(
                  "packet %0d at router %0d from %s to tile %0d took %s, legal set 0x%02h",
                  id,
@@ -146,7 +202,25 @@ module tb_link_monitor
       $readmemh(table_path, legal);
       table_loaded = (legal[0] != UNLOADED) && (legal[ENTRIES-1] != UNLOADED);
       if (table_loaded) $display("monitor: legal sets loaded from %s", table_path);
+
+      // Take the static routes from the same folder when beads may move
+      if (BEAD_MIGRATION && table_loaded) begin
+        string folder;
+        folder = table_path.substr(0, table_path.len() - 1 - LEGAL_NAME_CHARS);
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) route[entry] = 'x;
+        $readmemh({folder, "route.hex"}, route);
+        route_loaded = !$isunknown(route[0]) && !$isunknown(route[ENTRIES-1]);
+        if (route_loaded) begin
+          $display("monitor: beads may move, static routes loaded from %sroute.hex", folder);
+        end
+        table_loaded = route_loaded;
+      end
     end
+  end
+
+  // Keep the permissions of the cycle before, when a head now on a link left its FIFO
+  always @(posedge clk_i) begin
+    perm_q <= perm_i;
   end
 
   function automatic bit table_ready();

@@ -121,6 +121,22 @@ module tb_noc
     .pslverr_o   (pslverr)
   );
 
+  // Tap every turn controller and allocator for the bead monitor
+  wire  [TILES-1:0]                               alive_tap;
+  wire  [TILES-1:0][NUM_TURNS-1:0]                perm_tap;
+  wire  [TILES-1:0][          1:0]                cw_tap;
+  wire  [TILES-1:0][          1:0]                ccw_tap;
+  wire  [TILES-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
+  logic                                           bead_check;
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_bead_tap
+    assign alive_tap[tile] = dut.side_out[tile][NORTH].alive;
+    assign perm_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.perm_o;
+    assign cw_tap[tile]    = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.cw_o;
+    assign ccw_tap[tile]   = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.ccw_o;
+    assign lock_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_alloc.lock_o;
+  end
+
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
     tb_tile #(
       .TILE  (tile),
@@ -159,9 +175,10 @@ module tb_noc
   );
 
   tb_link_monitor #(
-    .COLS  (COLS),
-    .ROWS  (ROWS),
-    .FLIT_W(FLIT_W)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) u_monitor (
     .clk_i      (clk),
     .rst_ni     (rst_n),
@@ -170,24 +187,9 @@ module tb_noc
     .ej_tvalid_i(ej_tvalid),
     .ej_tready_i(ej_tready),
     .ej_tdata_i (ej_tdata),
-    .ej_tlast_i (ej_tlast)
+    .ej_tlast_i (ej_tlast),
+    .perm_i     (perm_tap)
   );
-
-  // Tap every turn controller and allocator for the bead monitor
-  wire  [TILES-1:0]                               alive_tap;
-  wire  [TILES-1:0][NUM_TURNS-1:0]                perm_tap;
-  wire  [TILES-1:0][          1:0]                cw_tap;
-  wire  [TILES-1:0][          1:0]                ccw_tap;
-  wire  [TILES-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
-  logic                                           bead_check;
-
-  for (genvar tile = 0; tile < TILES; tile++) begin : g_bead_tap
-    assign alive_tap[tile] = dut.side_out[tile][NORTH].alive;
-    assign perm_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.perm_o;
-    assign cw_tap[tile]    = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.cw_o;
-    assign ccw_tap[tile]   = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.ccw_o;
-    assign lock_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_alloc.lock_o;
-  end
 
   // Arm the bead monitor once the first ingress opens, when every bead is loaded
   always @(posedge clk or negedge rst_n) begin
@@ -1280,8 +1282,9 @@ module tb_noc
                ));
       env.report_outstanding();
     end
-    $display("%0d grant checks, %0d link flits, %0d cycles", u_monitor.checked_hops,
-             u_monitor.link_flits, env.cycle);
+    $display(
+        "%0d grant checks, %0d of them legal only under moved beads, %0d link flits, %0d cycles",
+        u_monitor.checked_hops, u_monitor.moved_bead_hops, u_monitor.link_flits, env.cycle);
     u_bead_monitor.summary();
     if (env.errors == 0) begin
       $display("PASS %s", test_name);
