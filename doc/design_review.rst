@@ -44,8 +44,10 @@ First review
        fence and an upstream acknowledge before it commits.
      - ``route_4x4`` and ``route_12x8`` replay the held choice of this case
        and drop it when the SW permission or the neighbor bit falls. The
-       empty-legal-set assertion runs in every test. *open*: directed
-       migration test and the six-node column proof.
+       empty-legal-set assertion runs in every test. ``bead_finding2``
+       replays the traffic of this case, and ``bead_held_turn`` holds the
+       SW turn of (2,0) under ES demand, both under the bead monitor.
+       *open*: the six-node column proof.
    * - 3
      - Back-to-back 4-flit worms along a line. As first planned a head's
        credit came back a cycle late, giving 0.667 flits per cycle per link,

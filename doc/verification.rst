@@ -36,6 +36,28 @@ head from hop to hop and checks each output against the model's legal set. A
 cycle watchdog turns a hang into a failure. Every RTL assertion is on in every
 test.
 
+A bead monitor runs in every test from the cycle the first ingress opens. It
+reads the turn permissions and bead positions of every ``bk_turn_ctl`` and
+the lock matrix of every ``bk_alloc``, and checks each column segment of
+enabled nodes every cycle against the bead rules of ``routing.rst``:
+
+* no node permits ES above a node that permits SW, and no node permits NW
+  above a node that permits EN;
+* every node of the segment places one cw and one ccw bead at the same row,
+  or, for at most two cycles after a commit, between the old and the new
+  node;
+* a bead moves one node at a time, starts at the end of its segment that the
+  specification gives, and never moves in a build without migration;
+* a restricted turn is never withdrawn from a node while a worm holds it
+  there (ES holds the west input on the south output, SW the north input on
+  the west output, EN the west input on the north output, NW the south input
+  on the west output).
+
+With migration built, the grant-legality monitor checks each output against
+the model's static candidates and the permissions that the node holds when
+the head leaves its FIFO, because the legal sets at the initial beads no
+longer apply. It counts the hops that only moved beads make legal.
+
 Tests
 -----
 
@@ -136,6 +158,58 @@ seed is derived from its name, so no seed is stored.
      - Uniform random 4-flit packets with every source always offering,
        2,000 cycles of warm-up and a 10,000-cycle window, against 0.30 flits
        per node per cycle
+
+Beads and deadlock freedom
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test below runs with migration built (``BEAD_MIGRATION=1``, the default),
+and the tests whose names end in ``_static`` repeat one with
+``BEAD_MIGRATION=0``, where the bead monitor also checks that no bead leaves
+its initial node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Checks
+   * - ``bead_monitor``, ``bead_monitor_static``
+     - 4x4
+     - Faults forced on the monitor's taps of column 1: ES above SW, EN below
+       NW, a second cw bead, a lost bead, a bead between two nodes for six
+       cycles, a jump of two rows, ES withdrawn under a worm lock, and a cw
+       bead one row up at boot. Each must be reported with its kind, and a
+       one-cycle commit, a one-node move and dropped permissions must not.
+   * - ``bead_transpose_4x4``, ``bead_transpose_8x8``, ``bead_hotspot_4x4``,
+       ``bead_hotspot_8x8``
+     - 4x4, 8x8 at 64 bits
+     - Transpose traffic in rounds, and 40 % of the packets to the middle
+       tile, which ask for ES and EN away from the initial beads
+   * - ``bead_held_turn``
+     - 4x4
+     - Slow 16-flit worms through SW at (2,0) to throttled tiles while
+       eastbound traffic asks for ES at (2,1). The worms must hold the turn
+       for at least 200 cycles.
+   * - ``bead_finding2``
+     - 4x4
+     - The traffic of the first review's finding 2: slow 16-flit worms hold
+       the south output of (2,1), heads from the north pass (2,1) for (0,0),
+       and eastbound traffic asks for ES at (2,1). Every head is delivered
+       and no legal set is empty.
+   * - ``bead_fb5_turns``, ``bead_fb6_turns``, ``bead_fb2_turns``,
+       ``bead_finding1_turns``
+     - 5x5, 8x8
+     - Traffic that needs a restricted turn beside pinned and bounded beads:
+       FB-5, FB-6 and FB-2 regions and the first review's FB-5 on 8x8
+   * - ``bead_transpose_static``, ``bead_hotspot_static``,
+       ``bead_held_static``, ``bead_finding2_static``, ``bead_fb5_static``
+     - as above
+     - The same without migration
+   * - ``all_disabled``
+     - 2x2
+     - Fuse at (0,0) and retire request at (1,1), which disable every tile:
+       boot ends, the retired tile is acknowledged, every packet is refused
+       with ``ERR_SRC_DISABLED`` and no flit enters a link
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
