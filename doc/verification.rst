@@ -47,7 +47,9 @@ enabled nodes every cycle against the bead rules of ``routing.rst``:
   or, for at most two cycles after a commit, between the old and the new
   node;
 * a bead moves one node at a time, starts at the end of its segment that the
-  specification gives, and never moves in a build without migration;
+  specification gives, stays within the pins and bounds that the model gives
+  for its segment (``limits.hex`` beside the legal sets), and never moves in
+  a build without migration;
 * a restricted turn is never withdrawn from a node while a worm holds it
   there (ES holds the west input on the south output, SW the north input on
   the west output, EN the west input on the north output, NW the south input
@@ -180,6 +182,11 @@ its initial node.
        cycles, a jump of two rows, ES withdrawn under a worm lock, and a cw
        bead one row up at boot. Each must be reported with its kind, and a
        one-cycle commit, a one-node move and dropped permissions must not.
+   * - ``bead_limits``, ``bead_limits_static``
+     - 5x5, FB-5 at (2,2)
+     - Beads forced past M in the west column and off the pinned ccw node
+       (2,1) must be reported as limit violations, and a cw move within the
+       east column's bound must not. Random traffic follows.
    * - ``bead_transpose_4x4``, ``bead_transpose_8x8``, ``bead_hotspot_4x4``,
        ``bead_hotspot_8x8``
      - 4x4, 8x8 at 64 bits

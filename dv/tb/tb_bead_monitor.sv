@@ -33,6 +33,7 @@ module tb_bead_monitor
     VIOLATION_STEP,
     VIOLATION_INITIAL,
     VIOLATION_FIXED,
+    VIOLATION_LIMIT,
     VIOLATION_LOCK,
     VIOLATION_KINDS
   } violation_e;
@@ -60,10 +61,17 @@ module tb_bead_monitor
   int unsigned     transit_cycles;
   int unsigned     lock_cycles       [          TILES] [NUM_TURNS];
 
+  // Bead limits of the model, one word per node: cw low and high rows, ccw low and high rows
+  localparam int unsigned LIMIT_W = 17;
+  localparam int unsigned LIMIT_VALID = 16;
+  localparam int unsigned LEGAL_NAME_CHARS = 9;
+  logic        [LIMIT_W-1:0] limits        [TILES];
+  bit                        limits_loaded;
+
   // State per segment, indexed by the segment's bottom node
-  bit              armed;
-  int              settled_row       [          TILES] [        2];
-  int unsigned     transit_age       [          TILES] [        2];
+  bit                        armed;
+  int                        settled_row   [TILES] [2];
+  int unsigned               transit_age   [TILES] [2];
 
   function automatic string node_name(int unsigned tile);
     return $sformatf("(%0d,%0d)", tile % COLS, tile / COLS);
@@ -87,6 +95,7 @@ module tb_bead_monitor
       VIOLATION_STEP:         return "bead step";
       VIOLATION_INITIAL:      return "initial bead";
       VIOLATION_FIXED:        return "bead moved without migration";
+      VIOLATION_LIMIT:        return "bead limit";
       default:                return "turn withdrawn under a worm";
     endcase
   endfunction
@@ -205,6 +214,35 @@ module tb_bead_monitor
     end
   endfunction
 
+  // Check that a bead on row low_row, or between it and the row above, keeps to its limits
+  function automatic void check_limit(int unsigned x, int unsigned bead, int low_row, bit here);
+    logic [LIMIT_W-1:0] word;
+    int                 low;
+    int                 high;
+    int                 high_row = here ? low_row : low_row + 1;
+    word = limits[low_row*COLS+x];
+    low  = int'(word[8*bead+:4]);
+    high = int'(word[8*bead+4+:4]);
+    if (!word[LIMIT_VALID]) begin
+      report(
+          VIOLATION_LIMIT, $sformatf(
+          "%s bead on %s, which the model disables", bead_name(bead), node_name(low_row * COLS + x)
+          ));
+    end else if (low_row < low || high_row > high) begin
+      report(VIOLATION_LIMIT, $sformatf(
+             "%s bead of column %0d at row %0d%s, limits rows %0d to %0d",
+             bead_name(
+                 bead
+             ),
+             x,
+             low_row,
+             here ? "" : " (in transit up)",
+             low,
+             high
+             ));
+    end
+  endfunction
+
   // Check both beads of a segment and follow their moves
   function automatic void check_beads(int unsigned x, int unsigned bottom, int unsigned top,
                                       bit first);
@@ -251,6 +289,8 @@ module tb_bead_monitor
                initial_row
                ));
       end
+
+      check_limit(x, bead, view.row, view.here);
 
       // Allow a short transit between the old and the new node
       if (!view.here) begin
@@ -306,10 +346,26 @@ module tb_bead_monitor
     end
   endfunction
 
+  // Load the limits beside the legal sets
+  initial begin
+    string path;
+    for (int unsigned tile = 0; tile < TILES; tile++) limits[tile] = 'x;
+    if ($value$plusargs("LEGAL=%s", path) && path.len() > LEGAL_NAME_CHARS) begin
+      $readmemh({path.substr(0, path.len() - 1 - LEGAL_NAME_CHARS), "limits.hex"}, limits);
+    end
+    limits_loaded = 1'b1;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if ($isunknown(limits[tile])) limits_loaded = 1'b0;
+    end
+  end
+
   // Walk every column segment of enabled nodes each cycle
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed = 1'b0;
+    end else if (check_i && !limits_loaded) begin
+      if (!armed) env.fail("bead monitor: no bead limits (limits.hex beside +LEGAL)");
+      armed = 1'b1;
     end else if (check_i) begin
       checked_cycles++;
       for (int unsigned x = 0; x < COLS; x++) begin

@@ -983,6 +983,54 @@ module tb_noc
     drain("traffic after the self-test");
   endtask
 
+  // Plant bead moves past the limits of an FB-5 at (2,2) on 5x5, and one within them
+  task automatic test_bead_limits();
+    localparam int unsigned WEST_ROW0 = 1;
+    localparam int unsigned WEST_ROW1 = COLS + 1;
+    localparam int unsigned EAST_ROW0 = 3;
+    localparam int unsigned EAST_ROW1 = COLS + 3;
+    localparam int unsigned BELOW_ROW0 = 2;
+    localparam int unsigned BELOW_ROW1 = COLS + 2;
+    string limit = BEAD_MIGRATION ? "bead limit" : "bead moved without migration, bead limit";
+    if (COLS != 5 || ROWS != 5 || pattern_name != "interior") begin
+      env.fail("the bead limit self-test needs the interior pattern on 5x5");
+      return;
+    end
+    u_bead_monitor.expect_violations = 1'b1;
+    u_bead_monitor.clear_violations();
+
+    // Move the cw bead of the west column above M at (1,0)
+    force cw_tap[WEST_ROW0] = BEAD_ABOVE;
+    force cw_tap[WEST_ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[WEST_ROW0];
+    release cw_tap[WEST_ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead above M in column 1", limit);
+
+    // Move the cw bead of the east column within its limit at row 2
+    force cw_tap[EAST_ROW0] = BEAD_ABOVE;
+    force cw_tap[EAST_ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[EAST_ROW0];
+    release cw_tap[EAST_ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead on row 1 of column 3",
+                   BEAD_MIGRATION ? "" : "bead moved without migration");
+
+    // Move the ccw bead pinned on the south side node (2,1)
+    force ccw_tap[BELOW_ROW1] = BEAD_BELOW;
+    force ccw_tap[BELOW_ROW0] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release ccw_tap[BELOW_ROW1];
+    release ccw_tap[BELOW_ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("the pinned ccw bead moved off (2,1)", limit);
+
+    u_bead_monitor.expect_violations = 1'b0;
+    test_region_random(300);
+  endtask
+
   function automatic int unsigned tile_at(int unsigned x, int unsigned y);
     return y * COLS + x;
   endfunction
@@ -1268,6 +1316,7 @@ module tb_noc
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
       "bead_monitor":      test_bead_monitor();
+      "bead_limits":       test_bead_limits();
       "bead_transpose":    test_bead_transpose();
       "bead_hotspot":      test_bead_hotspot();
       "bead_turns":        test_bead_turns();
