@@ -7,16 +7,17 @@ module tb_bead_monitor
   parameter  int unsigned COLS           = 4,
   parameter  int unsigned ROWS           = 4,
   parameter  bit          BEAD_MIGRATION = 1'b1,
-  localparam int unsigned TILES          = COLS * ROWS
+  localparam int unsigned TILES          = COLS * ROWS,
+  localparam int unsigned BEAD_POS_W     = $bits(bead_pos_e)
 ) (
-  input logic                                           clk_i,
-  input logic                                           rst_ni,
-  input logic                                           check_i,
-  input logic [TILES-1:0]                               alive_i,
-  input logic [TILES-1:0][NUM_TURNS-1:0]                perm_i,
-  input logic [TILES-1:0][          1:0]                cw_i,
-  input logic [TILES-1:0][          1:0]                ccw_i,
-  input logic [TILES-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] lock_i
+  input logic                                            clk_i,
+  input logic                                            rst_ni,
+  input logic                                            check_i,
+  input logic [TILES-1:0]                                alive_i,
+  input logic [TILES-1:0][ NUM_TURNS-1:0]                perm_i,
+  input logic [TILES-1:0][BEAD_POS_W-1:0]                cw_i,
+  input logic [TILES-1:0][BEAD_POS_W-1:0]                ccw_i,
+  input logic [TILES-1:0][ NUM_PORTS-1:0][NUM_PORTS-1:0] lock_i
 );
 
   // A committed bead sits between its old and new node while the pass crosses one sideband
@@ -24,6 +25,8 @@ module tb_bead_monitor
   // not flagged.
   localparam int unsigned TRANSIT_LIMIT = 2;
   localparam int unsigned PRINT_LIMIT = 20;
+  localparam int unsigned BEADS = 2;
+  localparam int unsigned CW = 0;
 
   typedef enum int unsigned {
     VIOLATION_BOUNDARY_CW,
@@ -38,7 +41,7 @@ module tb_bead_monitor
     VIOLATION_KINDS
   } violation_e;
 
-  // One bead of one segment as the nodes see it, rows from the bottom of the segment
+  // One bead of a segment as its nodes see it: on the node of row, or just above it in transit
   typedef struct {
     bit valid;
     bit here;
@@ -62,16 +65,17 @@ module tb_bead_monitor
   int unsigned     lock_cycles       [          TILES] [NUM_TURNS];
 
   // Bead limits of the model, one word per node: cw low and high rows, ccw low and high rows
-  localparam int unsigned LIMIT_W = 17;
-  localparam int unsigned LIMIT_VALID = 16;
+  localparam int unsigned LIMIT_BEAD_W = 2 * COORD_W;
+  localparam int unsigned LIMIT_VALID = BEADS * LIMIT_BEAD_W;
+  localparam int unsigned LIMIT_W = LIMIT_VALID + 1;
   localparam int unsigned LEGAL_NAME_CHARS = 9;
   logic        [LIMIT_W-1:0] limits        [TILES];
   bit                        limits_loaded;
 
   // State per segment, indexed by the segment's bottom node
   bit                        armed;
-  int                        settled_row   [TILES] [2];
-  int unsigned               transit_age   [TILES] [2];
+  int                        settled_row   [TILES] [BEADS];
+  int unsigned               transit_age   [TILES] [BEADS];
 
   function automatic string node_name(int unsigned tile);
     return $sformatf("(%0d,%0d)", tile % COLS, tile / COLS);
@@ -112,7 +116,7 @@ module tb_bead_monitor
   endfunction
 
   function automatic string bead_name(int unsigned bead);
-    return (bead == 0) ? "cw" : "ccw";
+    return (bead == CW) ? "cw" : "ccw";
   endfunction
 
   // Read one bead from the views of a segment's nodes
@@ -127,7 +131,7 @@ module tb_bead_monitor
     view    = '{valid: 0, here: 0, row: -1};
     for (int unsigned y = bottom; y <= top; y++) begin
       bead_pos_e position;
-      position = bead_pos_e'((bead == 0) ? cw_i[y*COLS+x] : ccw_i[y*COLS+x]);
+      position = bead_pos_e'((bead == CW) ? cw_i[y*COLS+x] : ccw_i[y*COLS+x]);
       case (position)
         BEAD_ABOVE: begin
           if (first_below >= 0 || here_count != 0) ordered = 0;
@@ -160,7 +164,7 @@ module tb_bead_monitor
       text = "";
       for (int unsigned y = bottom; y <= top; y++) begin
         bead_pos_e position;
-        position = bead_pos_e'((bead == 0) ? cw_i[y*COLS+x] : ccw_i[y*COLS+x]);
+        position = bead_pos_e'((bead == CW) ? cw_i[y*COLS+x] : ccw_i[y*COLS+x]);
         text     = {text, $sformatf(" %0d:%s", y, position.name())};
       end
       problem = $sformatf(
@@ -221,8 +225,8 @@ module tb_bead_monitor
     int                 high;
     int                 high_row = here ? low_row : low_row + 1;
     word = limits[low_row*COLS+x];
-    low  = int'(word[8*bead+:4]);
-    high = int'(word[8*bead+4+:4]);
+    low  = int'(word[LIMIT_BEAD_W*bead+:COORD_W]);
+    high = int'(word[LIMIT_BEAD_W*bead+COORD_W+:COORD_W]);
     if (!word[LIMIT_VALID]) begin
       report(
           VIOLATION_LIMIT, $sformatf(
@@ -247,10 +251,10 @@ module tb_bead_monitor
   function automatic void check_beads(int unsigned x, int unsigned bottom, int unsigned top,
                                       bit first);
     int unsigned key = bottom * COLS + x;
-    for (int unsigned bead = 0; bead < 2; bead++) begin
+    for (int unsigned bead = 0; bead < BEADS; bead++) begin
       bead_view_t view;
       string      problem;
-      int         initial_row = (bead == 0) ? bottom : top;
+      int         initial_row = (bead == CW) ? bottom : top;
       view = read_bead(x, bottom, top, bead, problem);
       if (!view.valid) begin
         report(VIOLATION_BEAD_VIEW, problem);
@@ -336,7 +340,7 @@ module tb_bead_monitor
                view.row
                ));
       end
-      if (bead == 0) cw_moves++;
+      if (bead == CW) cw_moves++;
       else ccw_moves++;
       if (cw_moves + ccw_moves <= PRINT_LIMIT) begin
         $display("cycle %0d: %s bead of column %0d moved from row %0d to row %0d", env.cycle,
