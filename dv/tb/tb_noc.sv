@@ -122,12 +122,12 @@ module tb_noc
   );
 
   // Tap every turn controller and allocator for the bead monitor
-  wire  [TILES-1:0]                               alive_tap;
-  wire  [TILES-1:0][NUM_TURNS-1:0]                perm_tap;
-  wire  [TILES-1:0][          1:0]                cw_tap;
-  wire  [TILES-1:0][          1:0]                ccw_tap;
-  wire  [TILES-1:0][NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
-  logic                                           bead_check;
+  wire  [TILES-1:0]                                       alive_tap;
+  wire  [TILES-1:0][        NUM_TURNS-1:0]                perm_tap;
+  wire  [TILES-1:0][$bits(bead_pos_e)-1:0]                cw_tap;
+  wire  [TILES-1:0][$bits(bead_pos_e)-1:0]                ccw_tap;
+  wire  [TILES-1:0][        NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
+  logic                                                   bead_check;
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_bead_tap
     assign alive_tap[tile] = dut.side_out[tile][NORTH].alive;
