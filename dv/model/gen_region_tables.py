@@ -150,6 +150,13 @@ def directed_patterns(mesh):
     if (cols, rows) == (5, 5):
         add("review-s1", {at(2, 4): FEED_HARVEST}, {at(2, 4)}, ())
 
+    # The known open case of the routing specification, and the same shape in the seeded 16x16 run
+    if (cols, rows) == (6, 10):
+        add("west-edge-shadow", {at(3, 0): FEED_HARVEST, at(0, 5): FEED_RETIRE, at(2, 5): FEED_HARVEST,
+                                 at(4, 5): FEED_HARVEST, at(4, 8): FEED_BOTH})
+    if (cols, rows) == (16, 16):
+        add("west-edge-shadow-16", {node: FEED_HARVEST for node in br.harvest_pattern("pattern-16x16-25-19", mesh, 25)})
+
     # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
     if (cols, rows) == (12, 8):
         fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}
