@@ -444,7 +444,7 @@ module tb_bead_monitor
     $display("bead monitor: %0d cycles, %0d segment checks, %0d cw and %0d ccw moves, %0d %s",
              checked_cycles, segment_checks, cw_moves, ccw_moves, transit_cycles,
              "cycles with a bead between nodes");
-    if (checked_cycles == 0) env.fail("bead monitor: never armed");
+    if (checked_cycles == 0) env.fail("bead monitor: checked no cycle");
   endfunction
 
 endmodule

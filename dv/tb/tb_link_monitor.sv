@@ -117,8 +117,12 @@ module tb_link_monitor
     turn = turn_of(in_port, out_port);
     legal_now = word[ROUTE_CAND+out_port] &&
         (word[ROUTE_FORCED+out_port] || turn == NUM_TURNS || perm_q[node][turn]);
+    if (!route_loaded) return;
     if (legal_now && !initial_legal) moved_bead_hops++;
     if (!legal_now) begin
+      string reason;
+      reason = "not a candidate of the model";
+      if (word[ROUTE_CAND+out_port]) reason = "its restricted turn is not permitted there";
       env.fail($sformatf(
                "packet %0d at router %0d from %s to tile %0d took %s: %s",
                id,
@@ -130,8 +134,7 @@ module tb_link_monitor
                port_name(
                    out_port
                ),
-               word[ROUTE_CAND+out_port] ?
-               "its restricted turn is not permitted there" : "not a candidate of the model"
+               reason
                ));
     end
   endfunction

@@ -1194,6 +1194,33 @@ module tb_noc
       env.fail($sformatf("south output of (2,1) held for only %0d cycles", south_held));
   endtask
 
+  // Send every source to every destination once at one length, for meshes too large for
+  // region_pairs
+  task automatic test_pairs_once();
+    int unsigned len = 2;
+    int unsigned delivered = 0;
+    int unsigned refused = 0;
+    void'($value$plusargs("PAIR_LEN=%d", len));
+    for (int unsigned src = 0; src < TILES; src++) begin
+      for (int unsigned dst = 0; dst < TILES; dst++) begin
+        void'(env.send_to(src, dst, len));
+        if (env.tile_disabled[src] || env.tile_disabled[dst]) refused++;
+        else delivered++;
+      end
+    end
+    env.shuffle_sources();
+    drain("every pair once");
+    if (env.delivered_count != delivered || env.refused_count != refused) begin
+      env.fail($sformatf(
+               "%0d delivered and %0d refused, expected %0d and %0d",
+               env.delivered_count,
+               env.refused_count,
+               delivered,
+               refused
+               ));
+    end
+  endtask
+
   // Boot a mesh whose formation disables every tile: every packet is refused, none delivered
   task automatic test_all_disabled();
     int unsigned count = 0;
@@ -1323,6 +1350,7 @@ module tb_noc
       "bead_held_turn":    test_bead_held_turn();
       "bead_finding2":     test_bead_finding2();
       "all_disabled":      test_all_disabled();
+      "pairs_once":        test_pairs_once();
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 
