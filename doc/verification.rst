@@ -217,6 +217,17 @@ its initial node.
      - Fuse at (0,0) and retire request at (1,1), which disable every tile:
        boot ends, the retired tile is acknowledged, every packet is refused
        with ``ERR_SRC_DISABLED`` and no flit enters a link
+   * - ``shadow_flows``, ``shadow_flows_static``, ``shadow_pairs``
+     - 6x10 at 64 bits
+     - The known open case of ``routing.rst``: one flow for each stretch of
+       the model's ring of waits, started together and repeated 120 times at
+       16, 8 and 4 flits, and every pair at lengths 1, 4 and 16, under the
+       stall limit and the cycle watchdog
+   * - ``shadow16_flows``, ``shadow16_pairs``
+     - 16x16 at 64 bits
+     - The same shape from the seeded 16x16 run (pattern 19 of
+       ``pattern-16x16-25``): its ring's flows, and every pair once at two
+       flits
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
