@@ -219,15 +219,16 @@ its initial node.
        with ``ERR_SRC_DISABLED`` and no flit enters a link
    * - ``shadow_flows``, ``shadow_flows_static``, ``shadow_pairs``
      - 6x10 at 64 bits
-     - The known open case of ``routing.rst``: one flow for each stretch of
-       the model's ring of waits, started together and repeated 120 times at
-       16, 8 and 4 flits, and every pair at lengths 1, 4 and 16, under the
-       stall limit and the cycle watchdog
+     - An FB-4 with an FB-8 below and an FB-5 above, which formation joins
+       with one side (``shadow-join``): one flow for each stretch of the ring
+       of waits that the mesh had before the join, among the tiles that stay
+       enabled, started together and repeated 120 times at 16, 8 and 4
+       flits, and every pair at lengths 1, 4 and 16, under the stall limit
+       and the cycle watchdog
    * - ``shadow16_flows``, ``shadow16_pairs``
      - 16x16 at 64 bits
      - The same shape from the seeded 16x16 run (pattern 19 of
-       ``pattern-16x16-25``): its ring's flows, and every pair once at two
-       flits
+       ``pattern-16x16-25``): its flows, and every pair once at two flits
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
