@@ -7,7 +7,7 @@ module tb_link_monitor
   parameter  int unsigned COLS           = 4,
   parameter  int unsigned ROWS           = 4,
   parameter  int unsigned FLIT_W         = 64,
-  parameter  bit          BEAD_MIGRATION = 1'b0,
+  parameter  bit          BEAD_MIGRATION = 1'b1,
   localparam int unsigned TILES          = COLS * ROWS,
   localparam int unsigned ENTRIES        = TILES * NUM_PORTS * TILES
 ) (
