@@ -1119,30 +1119,44 @@ module tb_noc
     drain_counted("turning traffic", sent);
   endtask
 
-  // Hold SW at (2,0) with slow 16-flit worms while eastbound traffic asks for ES at (2,1)
+  // Hold SW at (2,0) with slow 16-flit worms, then ask for ES at (2,1) with eastbound traffic, so
+  // that the cw bead is asked to leave (2,0) while a worm holds SW there
   task automatic test_bead_held_turn();
-    int unsigned slow_tile = tile_at(0, 0);
     int unsigned corner = tile_at(2, 0);
     int unsigned sent = 0;
+    int unsigned waited = 0;
     int unsigned held;
     if (COLS != 4 || ROWS != 4) begin
       env.fail("the held-turn test is written for a 4x4 mesh");
       return;
     end
     env.random_knobs(0, 0);
-    env.ej_ready_pct[slow_tile]     = 4;
+    env.ej_ready_pct[tile_at(0, 0)] = 4;
     env.ej_ready_pct[tile_at(1, 0)] = 4;
-    for (int unsigned round = 0; round < 12; round++) begin
-      void'(env.send_to(tile_at(2, 1), slow_tile, PACKET_MAX_LEN));
+
+    // Start the slow worms and wait until one holds SW at (2,0)
+    for (int unsigned round = 0; round < 6; round++) begin
+      void'(env.send_to(tile_at(2, 1), tile_at(0, 0), PACKET_MAX_LEN));
       void'(env.send_to(tile_at(2, 2), tile_at(1, 0), PACKET_MAX_LEN));
-      sent += 2;
-      for (int unsigned repeat_index = 0; repeat_index < 4; repeat_index++) begin
-        void'(env.send_to(tile_at(0, 1), tile_at(3, 0), 4));
-        void'(env.send_to(tile_at(1, 1), tile_at(3, 0), 4));
-        void'(env.send_to(tile_at(0, 2), tile_at(3, 1), 4));
-        void'(env.send_to(tile_at(1, 2), tile_at(2, 0), 2));
-        sent += 4;
-      end
+      void'(env.send_to(tile_at(2, 3), tile_at(0, 0), PACKET_MAX_LEN));
+      sent += 3;
+    end
+    while (!lock_tap[corner][NORTH][WEST] && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!lock_tap[corner][NORTH][WEST]) begin
+      env.fail("no worm took SW at (2,0) within 4000 cycles");
+    end
+    $display("cycle %0d: a worm holds SW at (2,0), starting ES demand at (2,1)", env.cycle);
+
+    // Ask for ES at (2,1) from the west
+    for (int unsigned round = 0; round < 12; round++) begin
+      void'(env.send_to(tile_at(0, 1), tile_at(3, 0), 4));
+      void'(env.send_to(tile_at(1, 1), tile_at(3, 0), 4));
+      void'(env.send_to(tile_at(0, 2), tile_at(3, 1), 4));
+      void'(env.send_to(tile_at(1, 2), tile_at(2, 0), 2));
+      sent += 4;
     end
     drain_counted("SW held at (2,0) under ES demand at (2,1)", sent);
 
