@@ -260,8 +260,11 @@ Two retirement tests are planned from the second review: a request-response
 tile model that must keep taking requests while its response waits, during a
 retirement (S2), and a head held behind an unaccepted error response while a
 retirement pauses the mesh, checked against the new map when the ingress
-reopens (S4). Bead migration, retirement, router windows, the formal proofs (credit conservation, worm contiguity and the grant bound on one
-router, the bead controller on a six-node column, region formation on 4x4,
-bounded delivery on 3x3) and line and branch coverage are not yet run. The
+reopens (S4). Retirement, router windows, the formal proofs (credit
+conservation, worm contiguity and the grant bound on one router, the bead
+controller on a six-node column, region formation on 4x4, bounded delivery on
+3x3) and line and branch coverage are not yet run. The bead monitor checks
+the bead limits against the model but not the ``limit_o`` words of the
+region unit themselves. The
 review table in ``design_review.rst`` marks each finding whose test waits for
 one of these.
