@@ -1208,22 +1208,33 @@ module tb_noc
       env.fail($sformatf("south output of (2,1) held for only %0d cycles", south_held));
   endtask
 
-  // Send every source to every destination once at one length, for meshes too large for
-  // region_pairs
+  // Send every source to every destination once at one length, or to one destination in
+  // +PAIR_SHARE, stepping one column and one row between them so that each source reaches
+  // every part of the mesh
   task automatic test_pairs_once();
     int unsigned len = 2;
+    int unsigned share = 1;
     int unsigned delivered = 0;
     int unsigned refused = 0;
     void'($value$plusargs("PAIR_LEN=%d", len));
+    void'($value$plusargs("PAIR_SHARE=%d", share));
+    if (share == 0 || share > TILES) begin
+      env.fail($sformatf("+PAIR_SHARE=%0d outside 1 to %0d", share, TILES));
+      return;
+    end
     for (int unsigned src = 0; src < TILES; src++) begin
-      for (int unsigned dst = 0; dst < TILES; dst++) begin
+      bit taken[int unsigned];
+      for (int unsigned step = 0; step < TILES / share; step++) begin
+        int unsigned dst = (share == 1) ? step : (src + 1 + step * (COLS + 1)) % TILES;
+        if (taken.exists(dst)) continue;
+        taken[dst] = 1'b1;
         void'(env.send_to(src, dst, len));
         if (env.tile_disabled[src] || env.tile_disabled[dst]) refused++;
         else delivered++;
       end
     end
     env.shuffle_sources();
-    drain("every pair once");
+    drain(share == 1 ? "every pair once" : $sformatf("one pair in %0d", share));
     if (env.delivered_count != delivered || env.refused_count != refused) begin
       env.fail($sformatf(
                "%0d delivered and %0d refused, expected %0d and %0d",
