@@ -11,41 +11,39 @@ module tb_link_monitor
   localparam int unsigned TILES          = COLS * ROWS,
   localparam int unsigned ENTRIES        = TILES * NUM_PORTS * TILES
 ) (
-  input logic                                            clk_i,
-  input logic                                            rst_ni,
-  input link_ctl_t [TILES-1:0][NUM_DIRS-1:0]             link_ctl_i,
-  input logic      [TILES-1:0][NUM_DIRS-1:0][FLIT_W-1:0] link_data_i,
-  input logic      [TILES-1:0]                           ej_tvalid_i,
-  input logic      [TILES-1:0]                           ej_tready_i,
-  input logic      [TILES-1:0][  FLIT_W-1:0]             ej_tdata_i,
-  input logic      [TILES-1:0]                           ej_tlast_i
+  input logic                                             clk_i,
+  input logic                                             rst_ni,
+  input link_ctl_t [TILES-1:0][ NUM_DIRS-1:0]             link_ctl_i,
+  input logic      [TILES-1:0][ NUM_DIRS-1:0][FLIT_W-1:0] link_data_i,
+  input logic      [TILES-1:0]                            ej_tvalid_i,
+  input logic      [TILES-1:0]                            ej_tready_i,
+  input logic      [TILES-1:0][   FLIT_W-1:0]             ej_tdata_i,
+  input logic      [TILES-1:0]                            ej_tlast_i,
+  input logic      [TILES-1:0][NUM_TURNS-1:0]             perm_i
 );
 
   localparam logic [7:0] UNLOADED = 8'hFF;
-  // Candidate field of a route.hex word
-  localparam int unsigned ROUTE_CAND = 13;
   localparam int unsigned TO_NORTH = int'(PORT_NORTH);
   localparam int unsigned TO_EAST = int'(PORT_EAST);
   localparam int unsigned TO_SOUTH = int'(PORT_SOUTH);
   localparam int unsigned TO_WEST = int'(PORT_WEST);
   localparam int unsigned TO_LOCAL = int'(PORT_LOCAL);
 
-  logic        [ 7:0] legal        [ENTRIES];
-  logic        [35:0] route_word   [ENTRIES];
-  bit                 table_loaded;
-  string              table_path;
+  logic        [7:0] legal        [ENTRIES];
+  bit                table_loaded;
+  string             table_path;
 
   // Track the open worm of each link
-  bit                 worm_open    [  TILES]      [NUM_DIRS];
-  int unsigned        worm_dst     [  TILES]      [NUM_DIRS];
-  bit                 ej_open      [  TILES];
+  bit                worm_open    [  TILES]      [NUM_DIRS];
+  int unsigned       worm_dst     [  TILES]      [NUM_DIRS];
+  bit                ej_open      [  TILES];
 
   // Track each head's next router and input port by packet id
-  int unsigned        hop_node     [int unsigned];
-  int unsigned        hop_port     [int unsigned];
+  int unsigned       hop_node     [int unsigned];
+  int unsigned       hop_port     [int unsigned];
 
-  int unsigned        link_flits;
-  int unsigned        checked_hops;
+  int unsigned       link_flits;
+  int unsigned       checked_hops;
 
   function automatic int unsigned distance(int unsigned from_tile, int unsigned to_tile);
     int from_x = int'(from_tile % COLS);
@@ -86,6 +84,61 @@ module tb_link_monitor
     return int'(head.dst.y) * COLS + int'(head.dst.x);
   endfunction
 
+  // Static routes of the model, for the legal sets under moved beads
+  localparam int unsigned ROUTE_W = 36;
+  localparam int unsigned LEGAL_NAME_CHARS = 9;
+  localparam int unsigned ROUTE_FORCED = 8;
+  localparam int unsigned ROUTE_CAND = 13;
+  logic        [ROUTE_W-1:0]                route           [ENTRIES];
+  bit                                       route_loaded;
+  logic        [  TILES-1:0][NUM_TURNS-1:0] perm_q;
+  int unsigned                              moved_bead_hops;
+
+  // Name the restricted turn from one input to one output, or return NUM_TURNS for none
+  function automatic int unsigned turn_of(int unsigned in_port, int unsigned out_port);
+    if (in_port == TO_WEST && out_port == TO_SOUTH) return TURN_ES;
+    if (in_port == TO_NORTH && out_port == TO_WEST) return TURN_SW;
+    if (in_port == TO_WEST && out_port == TO_NORTH) return TURN_EN;
+    if (in_port == TO_SOUTH && out_port == TO_WEST) return TURN_NW;
+    return NUM_TURNS;
+  endfunction
+
+  // Check a hop while beads move: the output must be a static candidate of the model, and a
+  // restricted turn that is not forced must be permitted at the node in the cycle the head left
+  // the FIFO. The lock keeps that permission from the grant on. The neighbor's turn is checked at
+  // the next hop, where the head takes it.
+  function automatic void check_moved_hop(int unsigned id, int unsigned node, int unsigned in_port,
+                                          int unsigned dst, int unsigned out_port,
+                                          bit initial_legal);
+    logic        [ROUTE_W-1:0] word;
+    int unsigned               turn;
+    bit                        legal_now;
+    word = route[(node*NUM_PORTS+in_port)*TILES+dst];
+    turn = turn_of(in_port, out_port);
+    legal_now = word[ROUTE_CAND+out_port] &&
+        (word[ROUTE_FORCED+out_port] || turn == NUM_TURNS || perm_q[node][turn]);
+    if (!route_loaded) return;
+    if (legal_now && !initial_legal) moved_bead_hops++;
+    if (!legal_now) begin
+      string reason;
+      reason = "not a candidate of the model";
+      if (word[ROUTE_CAND+out_port]) reason = "its restricted turn is not permitted there";
+      env.fail($sformatf(
+               "packet %0d at router %0d from %s to tile %0d took %s: %s",
+               id,
+               node,
+               port_name(
+                   in_port
+               ),
+               dst,
+               port_name(
+                   out_port
+               ),
+               reason
+               ));
+    end
+  endfunction
+
   // Check one hop against the reference model's legal set
   function automatic void check_hop(int unsigned id, head_t head, int unsigned node,
                                     int unsigned out_port);
@@ -115,17 +168,13 @@ module tb_link_monitor
     end
 
     if (env.check_grants && int'(head.dst.x) < COLS && int'(head.dst.y) < ROWS) begin
-      // With moving beads the legal set depends on the bead state at the grant, so
-      // only the model's static candidates are checked here
-      if (BEAD_MIGRATION) begin
-        mask = 8'(route_word[(node*NUM_PORTS+in_port)*TILES+dst][ROUTE_CAND+:NUM_PORTS]);
-      end else begin
-        mask = legal[(node*NUM_PORTS+in_port)*TILES+dst];
-      end
+      mask = legal[(node*NUM_PORTS+in_port)*TILES+dst];
       checked_hops++;
-      if (!mask[out_port]) begin
+      if (BEAD_MIGRATION) begin
+        check_moved_hop(id, node, in_port, dst, out_port, mask[out_port]);
+      end else if (!mask[out_port]) begin
         env.fail($sformatf(
-                 "packet %0d at router %0d from %s to tile %0d took %s, %s 0x%02h",
+                 "packet %0d at router %0d from %s to tile %0d took %s, legal set 0x%02h",
                  id,
                  node,
                  port_name(
@@ -135,7 +184,6 @@ module tb_link_monitor
                  port_name(
                      out_port
                  ),
-                 BEAD_MIGRATION ? "candidates" : "legal set",
                  mask
                  ));
       end
@@ -157,19 +205,25 @@ module tb_link_monitor
       $readmemh(table_path, legal);
       table_loaded = (legal[0] != UNLOADED) && (legal[ENTRIES-1] != UNLOADED);
       if (table_loaded) $display("monitor: legal sets loaded from %s", table_path);
-      if (BEAD_MIGRATION) begin
-        string route_path;
-        route_path = {table_path.substr(0, table_path.len() - 10), "route.hex"};
-        for (int unsigned entry = 0; entry < ENTRIES; entry++) route_word[entry] = '1;
-        $readmemh(route_path, route_word);
-        table_loaded = table_loaded && (route_word[0] != '1) && (route_word[ENTRIES-1] != '1);
-        if (table_loaded)
-          $display(
-              "monitor: beads migrate, so hops are checked against the static candidates of %s",
-              route_path
-          );
+
+      // Take the static routes from the same folder when beads may move
+      if (BEAD_MIGRATION && table_loaded) begin
+        string folder;
+        folder = table_path.substr(0, table_path.len() - 1 - LEGAL_NAME_CHARS);
+        for (int unsigned entry = 0; entry < ENTRIES; entry++) route[entry] = 'x;
+        $readmemh({folder, "route.hex"}, route);
+        route_loaded = !$isunknown(route[0]) && !$isunknown(route[ENTRIES-1]);
+        if (route_loaded) begin
+          $display("monitor: beads may move, static routes loaded from %sroute.hex", folder);
+        end
+        table_loaded = route_loaded;
       end
     end
+  end
+
+  // Keep the permissions of the cycle before, when a head now on a link left its FIFO
+  always @(posedge clk_i) begin
+    perm_q <= perm_i;
   end
 
   function automatic bit table_ready();
