@@ -14,6 +14,25 @@ module tb_region;
   localparam int unsigned MAX_REPORTS = 12;
   localparam int unsigned READY_LIMIT = 64;
 
+  // A cut pass that changes anything leaves no region that cuts the mesh, so
+  // the second cut pass finds nothing to do
+  localparam int unsigned MAX_ROUNDS = 2;
+
+  // Cycles from a phase command to the last change of its pass, and the
+  // polls that a pass may take with them (interface specification, Reset).
+  // The rules add a node at least every second cycle, a box crosses its
+  // component one node a cycle, a flood crosses the mesh one node a cycle, and
+  // the extension walks go down, back up and out along one column.
+  localparam int unsigned LAST_FORM = DEPTH + 3 * TILES;
+  localparam int unsigned LAST_CUT = DEPTH + ((COLS > ROWS) ? COLS : ROWS) + 1;
+  localparam int unsigned LAST_CLASS = DEPTH + 3;
+  localparam int unsigned LAST_EXTEND = DEPTH + 3 * ROWS + 3;
+  localparam int unsigned LAST_JOIN = DEPTH + 2 * ROWS + 2 * COLS + 4;
+
+  // Each join round merges a region with another or moves it off the west
+  // edge family, so the rounds are few
+  localparam int unsigned MAX_JOINS = 4;
+
   // One line of status.hex
   typedef struct packed {
     logic [3:0]          mark;
@@ -26,10 +45,12 @@ module tb_region;
     logic                retired;
     logic                harvested;
     logic                enabled;
-    logic [1:0]          unused_2;
+    logic                unused_3;
+    logic                retire_later;
     logic                retire;
     logic                harvest;
   } expect_node_t;
+
 
   // One line of records.hex
   typedef struct packed {
@@ -60,6 +81,7 @@ module tb_region;
   logic           [  8*NAME_CHARS-1:0] name_mem      [                     MAX_PATTERNS];
   expect_node_t                        node_mem      [               MAX_PATTERNS*TILES];
   expect_record_t                      record_mem    [MAX_PATTERNS*TILES*REGION_RECORDS];
+  bead_limit_t                         limit_mem     [               MAX_PATTERNS*TILES];
   int unsigned                         pattern_count;
 
   // Mesh of region units
@@ -67,6 +89,8 @@ module tb_region;
   logic                                rst_n;
   logic           [         TILES-1:0] harvest;
   logic           [         TILES-1:0] retire_req;
+  logic           [         TILES-1:0] retire;
+  bead_limit_t                         limits        [                            TILES];
   logic           [      NUM_DIRS-1:0] nbr_alive     [                            TILES];
   region_side_t   [      NUM_DIRS-1:0] rside_in      [                            TILES];
   region_side_t   [      NUM_DIRS-1:0] rside_out     [                            TILES];
@@ -157,6 +181,7 @@ module tb_region;
         .coord_i     ('{y: COORD_W'(y), x: COORD_W'(x)}),
         .harvest_i   (harvest[T]),
         .retire_req_i(retire_req[T]),
+        .retire_i    (retire[T]),
         .nbr_alive_i (nbr_alive[T]),
         .rside_i     (rside_in[T]),
         .rside_o     (rside_out[T]),
@@ -170,7 +195,8 @@ module tb_region;
         .bead_init_o (bead_init[T]),
         .cw_init_o   (cw_init[T]),
         .ccw_init_o  (ccw_init[T]),
-        .ready_o     (ready[T])
+        .ready_o     (ready[T]),
+        .limit_o     (limits[T])
       );
 
       // Record every bead load, and any node that comes back after formation started
@@ -319,6 +345,7 @@ module tb_region;
     foreach (name_mem[index]) name_mem[index] = '1;
     foreach (node_mem[index]) node_mem[index] = '1;
     foreach (record_mem[index]) record_mem[index] = '1;
+    foreach (limit_mem[index]) limit_mem[index] = 'x;
     $readmemh({folder, "/summary.hex"}, summary_mem);
     if (summary_mem[1] != COLS || summary_mem[2] != ROWS) begin
       $fatal(1, "tb_region: tables are for %0dx%0d, the mesh is %0dx%0d", summary_mem[1],
@@ -336,8 +363,10 @@ module tb_region;
     $readmemh({folder, "/names.hex"}, name_mem, 0, pattern_count - 1);
     $readmemh({folder, "/status.hex"}, node_mem, 0, pattern_count * TILES - 1);
     $readmemh({folder, "/records.hex"}, record_mem, 0, pattern_count * TILES * REGION_RECORDS - 1);
+    $readmemh({folder, "/limits.hex"}, limit_mem, 0, pattern_count * TILES - 1);
     for (int unsigned index = 0; index < pattern_count * TILES; index++) begin
       if (node_mem[index].mark != '0) $fatal(1, "tb_region: status entry %0d missing", index);
+      if ($isunknown(limit_mem[index])) $fatal(1, "tb_region: limit entry %0d missing", index);
     end
     for (int unsigned index = 0; index < pattern_count * TILES * REGION_RECORDS; index++) begin
       if (record_mem[index].mark != '0) $fatal(1, "tb_region: record entry %0d missing", index);
@@ -354,18 +383,32 @@ module tb_region;
     root_cmd <= STAGE_IDLE;
   endtask
 
-  // Poll until two polls in a row find every node quiet
-  task automatic run_phase(epoch_phase_e value, output logic done);
+  function automatic int unsigned pass_polls(epoch_phase_e value);
+    int unsigned last;
+    unique case (value)
+      PHASE_FORM:  last = LAST_FORM;
+      PHASE_CUT:   last = LAST_CUT;
+      PHASE_CLASS: last = LAST_CLASS;
+      PHASE_JOIN:  last = LAST_JOIN;
+      default:     last = LAST_EXTEND;
+    endcase
+    return (max_polls != 0) ? max_polls : last / POLL_GAP + 4;
+  endfunction
+
+  // Poll until two polls in a row find every node quiet, noting whether any
+  // poll of the pass found a change
+  task automatic run_phase(epoch_phase_e value, output logic done, output logic changed);
     int unsigned polls;
     int unsigned quiet_polls;
     int unsigned started;
     started = cycle;
     done    = 1'b0;
+    changed = 1'b0;
     send(1'b0, value);
     polls       = 0;
     quiet_polls = 0;
     while (quiet_polls < 2) begin
-      if (polls == max_polls) begin
+      if (polls == pass_polls(value)) begin
         fail($sformatf(
              "%s did not settle within %0d polls (%0d cycles), last poll %0d of %0d nodes quiet",
              value.name(),
@@ -386,10 +429,33 @@ module tb_region;
         return;
       end
       quiet_polls = &stable ? quiet_polls + 1 : 0;
+      changed |= !(&stable);
     end
-    $display("tb_region:   %s settled after %0d polls, %0d cycles", value.name(), polls,
-             cycle - started);
+    $display("tb_region:   %s settled after %0d polls, %0d cycles%s", value.name(), polls,
+             cycle - started, changed ? "" : ", no change");
     done = 1'b1;
+  endtask
+
+  // Form and cut like the root: a cut pass that changed anything is followed
+  // by another formation pass
+  task automatic run_formation(output logic done);
+    logic        changed;
+    int unsigned rounds;
+    rounds = 0;
+    do begin
+      rounds++;
+      if (rounds > MAX_ROUNDS) begin
+        fail($sformatf(
+             "formation still cutting in round %0d, at most %0d expected", rounds, MAX_ROUNDS));
+        done = 1'b0;
+        return;
+      end
+      run_phase(PHASE_FORM, done, changed);
+      if (!done) return;
+      run_phase(PHASE_CUT, done, changed);
+      if (!done) return;
+    end while (changed);
+    $display("tb_region:   formation done in %0d rounds", rounds);
   endtask
 
   // Status, alive and connectivity of every node
@@ -492,6 +558,102 @@ module tb_region;
     end
   endtask
 
+  // Highest row that the cw bead reaches going up from the bottom of the
+  // segment of rows low..high in column x, and lowest row that the ccw bead
+  // reaches going down from the top, through the stops of one limit set
+  function automatic int unsigned cw_reach(bead_limit_t stops[TILES], int unsigned x,
+                                           int unsigned low, int unsigned high);
+    int unsigned row;
+    row = low;
+    while (row < high && !stops[row*COLS+x].cw_stop_up) row++;
+    return row;
+  endfunction
+
+  function automatic int unsigned ccw_reach(bead_limit_t stops[TILES], int unsigned x,
+                                            int unsigned low, int unsigned high);
+    int unsigned row;
+    row = high;
+    while (row > low && !stops[row*COLS+x].ccw_stop_down) row--;
+    return row;
+  endfunction
+
+  // Bead stops of every enabled node. The model sets a stop only where a limit
+  // is narrower than the segment, while limit_o pins both ways and holds every
+  // limit of a segment, so the rows that each bead reaches from its initial
+  // end are compared, and every stop of the model must be present.
+  task automatic check_limits(int unsigned pattern, string when);
+    bead_limit_t want[TILES];
+    for (int unsigned node = 0; node < TILES; node++) want[node] = limit_mem[pattern*TILES+node];
+    for (int unsigned node = 0; node < TILES; node++) begin
+      int unsigned x;
+      int unsigned low;
+      int unsigned high;
+      if (!node_mem[pattern*TILES+node].enabled) continue;
+      if ($isunknown(limits[node])) begin
+        fail($sformatf("%s: node %s limit_o unknown", when, node_name(node)));
+        continue;
+      end
+      x    = node % COLS;
+      low  = node / COLS;
+      high = node / COLS;
+      while (low > 0 && node_mem[pattern*TILES+(low-1)*COLS+x].enabled) low--;
+      while (high < ROWS - 1 && node_mem[pattern*TILES+(high+1)*COLS+x].enabled) high++;
+      if (cw_reach(
+              limits, x, low, high
+          ) != cw_reach(
+              want, x, low, high
+          ) || ccw_reach(
+              limits, x, low, high
+          ) != ccw_reach(
+              want, x, low, high
+          )) begin
+        fail($sformatf(
+             "%s: node %s in rows %0d..%0d: cw reaches row %0d, ccw row %0d, expected %0d and %0d",
+             when,
+             node_name(
+                 node
+             ),
+             low,
+             high,
+             cw_reach(
+                 limits, x, low, high
+             ),
+             ccw_reach(
+                 limits, x, low, high
+             ),
+             cw_reach(
+                 want, x, low, high
+             ),
+             ccw_reach(
+                 want, x, low, high
+             )
+             ));
+      end
+      if ((want[node] & ~limits[node]) != '0) begin
+        fail($sformatf(
+             "%s: node %s limit_o %b lacks a stop of the model, %b",
+             when,
+             node_name(
+                 node
+             ),
+             limits[node],
+             want[node]
+             ));
+      end
+      if (limits[node].cw_stop_down && !limits[node].cw_stop_up
+          || limits[node].ccw_stop_up && !limits[node].ccw_stop_down) begin
+        fail($sformatf(
+             "%s: node %s bounds a bead toward its starting end, limit_o %b",
+             when,
+             node_name(
+                 node
+             ),
+             limits[node]
+             ));
+      end
+    end
+  endtask
+
   // One bead load per enabled node in the map phase, at the model's positions
   task automatic check_beads(int unsigned pattern);
     int unsigned early;
@@ -540,31 +702,78 @@ module tb_region;
     end
   endtask
 
+  // Form, classify, extend, load the beads and resume, checking the status
+  // once formation is done when asked to
+  task automatic run_epoch(int unsigned pattern, logic check, output logic done);
+    logic        changed;
+    int unsigned joins;
+    joins = 0;
+    do begin
+      run_formation(done);
+      if (!done) return;
+      run_phase(PHASE_CLASS, done, changed);
+      if (!done) return;
+      run_phase(PHASE_JOIN, done, changed);
+      if (!done) return;
+      run_phase(PHASE_CUT, done, changed);
+      if (!done) return;
+      if (changed) begin
+        joins++;
+        $display("tb_region:   join round %0d", joins);
+        if (joins > MAX_JOINS) begin
+          fail($sformatf("still joining after %0d rounds", MAX_JOINS));
+          done = 1'b0;
+          return;
+        end
+      end
+    end while (changed);
+    if (check) check_status(pattern, "after PHASE_JOIN");
+    run_phase(PHASE_EXTEND, done, changed);
+    if (!done) return;
+    if (check) check_records(pattern, "after PHASE_EXTEND");
+    send(1'b0, PHASE_MAP);
+    repeat (2 * POLL_GAP) @(posedge clk);
+    send(1'b0, PHASE_RESUME);
+    send(1'b0, PHASE_RUN);
+    repeat (POLL_GAP) @(posedge clk);
+  endtask
+
+  task automatic clear_bead_loads();
+    for (int unsigned node = 0; node < TILES; node++) begin
+      early_inits[node] = 0;
+      map_inits[node]   = 0;
+      cw_loaded[node]   = BEAD_BELOW;
+      ccw_loaded[node]  = BEAD_BELOW;
+    end
+  endtask
+
   task automatic run_pattern(int unsigned pattern);
     logic        done;
+    logic        later;
     int unsigned waited;
     int unsigned enabled_count;
     pattern_name   = name_of(name_mem[pattern]);
     pattern_errors = 0;
     enabled_count  = 0;
-    for (int unsigned node = 0; node < TILES; node++)
+    later          = 1'b0;
+    for (int unsigned node = 0; node < TILES; node++) begin
       enabled_count += node_mem[pattern*TILES+node].enabled;
-    $display("tb_region: pattern %0d %s, %0d of %0d tiles enabled in the model", pattern,
-             pattern_name, enabled_count, TILES);
+      later |= node_mem[pattern*TILES+node].retire_later;
+    end
+    $display("tb_region: pattern %0d %s, %0d of %0d tiles enabled in the model%s", pattern,
+             pattern_name, enabled_count, TILES, later ? " after a second formation" : "");
 
     // Hold the fault set through reset
     rst_n    = 1'b0;
     root_cmd = STAGE_IDLE;
+    retire   = '0;
     for (int unsigned node = 0; node < TILES; node++) begin
       harvest[node]      = node_mem[pattern*TILES+node].harvest;
       retire_req[node]   = node_mem[pattern*TILES+node].retire;
-      early_inits[node]  = 0;
-      map_inits[node]    = 0;
-      cw_loaded[node]    = BEAD_BELOW;
-      ccw_loaded[node]   = BEAD_BELOW;
       enabled_seen[node] = 1'b1;
       rises[node]        = 0;
     end
+    clear_bead_loads();
     repeat (3) @(posedge clk);
     #1;
     rst_n  = 1'b1;
@@ -587,24 +796,28 @@ module tb_region;
     end
     @(posedge clk);
 
-    // Form, classify and extend
-    run_phase(PHASE_FORM, done);
+    // Form at boot
+    run_epoch(pattern, !later, done);
     if (!done) return;
-    check_status(pattern, "after PHASE_FORM");
-    run_phase(PHASE_CLASS, done);
-    if (!done) return;
-    run_phase(PHASE_EXTEND, done);
-    if (!done) return;
-    check_records(pattern, "after PHASE_EXTEND");
 
-    // Load the beads and let the run phases pass
-    send(1'b0, PHASE_MAP);
-    repeat (2 * POLL_GAP) @(posedge clk);
-    send(1'b0, PHASE_RESUME);
-    send(1'b0, PHASE_RUN);
-    repeat (POLL_GAP) @(posedge clk);
+    // Take the retirements at the pause and form again from the disabled set
+    if (later) begin
+      send(1'b0, PHASE_PAUSE);
+      for (int unsigned node = 0; node < TILES; node++) begin
+        retire[node] = node_mem[pattern*TILES+node].retire_later;
+      end
+      $display("tb_region:   retiring %0d tiles", $countones(retire));
+      repeat (POLL_GAP) @(posedge clk);
+      send(1'b0, PHASE_DRAIN);
+      repeat (POLL_GAP) @(posedge clk);
+      clear_bead_loads();
+      run_epoch(pattern, 1'b1, done);
+      if (!done) return;
+    end
+
     check_status(pattern, "in PHASE_RUN");
     check_records(pattern, "in PHASE_RUN");
+    check_limits(pattern, "in PHASE_RUN");
     check_beads(pattern);
     check_frozen();
     $display("tb_region:   %s", pattern_errors == 0 ? "matches the model" : $sformatf
@@ -615,17 +828,19 @@ module tb_region;
     string       only;
     int unsigned ran;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "region";
-    if (!$value$plusargs("POLLS=%d", max_polls)) max_polls = 64;
+    if (!$value$plusargs("POLLS=%d", max_polls)) max_polls = 0;
     if (!$value$plusargs("PATTERN=%s", only)) only = "";
     $display(
-        "tb_region: test %s, %0dx%0d mesh, tree depth %0d, polls %0d cycles apart, at most %0d per phase",
-        test_name, COLS, ROWS, DEPTH, POLL_GAP, max_polls);
+        "tb_region: test %s, %0dx%0d mesh, tree depth %0d, polls %0d cycles apart, at most %0d, %0d, %0d and %0d in a form, cut, class and extend pass",
+        test_name, COLS, ROWS, DEPTH, POLL_GAP, pass_polls(PHASE_FORM), pass_polls(PHASE_CUT),
+        pass_polls(PHASE_CLASS), pass_polls(PHASE_EXTEND));
     cycle      = 0;
     errors     = 0;
     rst_n      = 1'b0;
     root_cmd   = STAGE_IDLE;
     harvest    = '0;
     retire_req = '0;
+    retire     = '0;
     read_tables();
 
     ran = 0;
