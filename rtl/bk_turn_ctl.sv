@@ -236,7 +236,7 @@ module bk_turn_ctl
       assign can_up = req_above && !stop_up && !stay;
       assign can_down = req_below && !stop_down && !stay;
 
-      // Wait for the upstream neighbor and for the heads and worms of the turn here
+      // Wait for the feeding neighbor and for the heads and worms of the turn here
       assign ack_up = !conn_i[turn_feed(HIGH)] || bead_side_i[turn_feed(HIGH)].ack[HIGH];
       assign ack_down = !conn_i[turn_feed(LOW)] || bead_side_i[turn_feed(LOW)].ack[LOW];
       assign drained_up = !cand_any[HIGH] && !lock_i[turn_feed(HIGH)][turn_exit(HIGH)];
@@ -278,8 +278,10 @@ module bk_turn_ctl
       // Withdraw the turn that the move forbids from the export
       always_comb begin
         fence_next = '0;
-        if (state_d != MOVE_IDLE) begin
-          fence_next[up_d?HIGH : LOW] = 1'b1;
+        if (state_d != MOVE_IDLE && up_d) begin
+          fence_next[HIGH] = 1'b1;
+        end else if (state_d != MOVE_IDLE) begin
+          fence_next[LOW] = 1'b1;
         end
       end
 
