@@ -218,6 +218,8 @@ def directed_patterns(mesh):
     if (cols, rows) == (12, 8):
         add("shadow-join", {at(0, 4): FEED_HARVEST, at(2, 6): FEED_RETIRE, at(2, 2): FEED_HARVEST},
             {at(x, y) for x in range(3) for y in range(2, 8)}, ())
+    if (cols, rows) == (16, 16):
+        add("shadow-join", {node: FEED_HARVEST for node in br.harvest_pattern("pattern-16x16-25-19", mesh, 25)})
 
     # Seeded patterns of 25 faults that need the shadow join, the first four found
     if (cols, rows) == (16, 16):

@@ -5,10 +5,11 @@ module tb_noc
   import tb_noc_pkg::*;
   import tb_pattern_pkg::fault_pattern_t;
 #(
-  parameter int unsigned COLS       = 4,
-  parameter int unsigned ROWS       = 4,
-  parameter int unsigned FLIT_W     = 64,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 4,
+  parameter int unsigned ROWS           = 4,
+  parameter int unsigned FLIT_W         = 64,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          BEAD_MIGRATION = 1'b1
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -88,10 +89,11 @@ module tb_noc
   end
 
   bk_noc #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -120,6 +122,22 @@ module tb_noc
     .pready_o    (pready),
     .pslverr_o   (pslverr)
   );
+
+  // Tap every turn controller and allocator for the bead monitor
+  wire  [TILES-1:0]                                       alive_tap;
+  wire  [TILES-1:0][        NUM_TURNS-1:0]                perm_tap;
+  wire  [TILES-1:0][$bits(bead_pos_e)-1:0]                cw_tap;
+  wire  [TILES-1:0][$bits(bead_pos_e)-1:0]                ccw_tap;
+  wire  [TILES-1:0][        NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
+  logic                                                   bead_check;
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_bead_tap
+    assign alive_tap[tile] = dut.side_out[tile][NORTH].alive;
+    assign perm_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.perm_o;
+    assign cw_tap[tile]    = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.cw_o;
+    assign ccw_tap[tile]   = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.ccw_o;
+    assign lock_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_alloc.lock_o;
+  end
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
     tb_tile #(
@@ -159,9 +177,10 @@ module tb_noc
   );
 
   tb_link_monitor #(
-    .COLS  (COLS),
-    .ROWS  (ROWS),
-    .FLIT_W(FLIT_W)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
   ) u_monitor (
     .clk_i      (clk),
     .rst_ni     (rst_n),
@@ -170,7 +189,29 @@ module tb_noc
     .ej_tvalid_i(ej_tvalid),
     .ej_tready_i(ej_tready),
     .ej_tdata_i (ej_tdata),
-    .ej_tlast_i (ej_tlast)
+    .ej_tlast_i (ej_tlast),
+    .perm_i     (perm_tap)
+  );
+
+  // Arm the bead monitor once the first ingress opens, when every bead is loaded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bead_check <= 1'b0;
+    else if (inj_tready != '0) bead_check <= 1'b1;
+  end
+
+  tb_bead_monitor #(
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .BEAD_MIGRATION(BEAD_MIGRATION)
+  ) u_bead_monitor (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .check_i(bead_check),
+    .alive_i(alive_tap),
+    .perm_i (perm_tap),
+    .cw_i   (cw_tap),
+    .ccw_i  (ccw_tap),
+    .lock_i (lock_tap)
   );
 
   // Check outputs during reset and unrequested acknowledges
@@ -329,11 +370,14 @@ module tb_noc
   task automatic load_pattern();
     string folder;
     string problem;
-    if (!$value$plusargs("REGIONS=%s", folder)) begin
+    if (tb_pattern_pkg::is_fixed(pattern_name)) begin
+      problem = tb_pattern_pkg::fixed(pattern_name, COLS, ROWS, pattern);
+    end else if (!$value$plusargs("REGIONS=%s", folder)) begin
       env.fail($sformatf("pattern %s needs the region tables (+REGIONS)", pattern_name));
       return;
+    end else begin
+      problem = tb_pattern_pkg::load(folder, pattern_name, COLS, ROWS, pattern);
     end
-    problem = tb_pattern_pkg::load(folder, pattern_name, COLS, ROWS, pattern);
     if (problem != "") begin
       env.fail(problem);
       return;
@@ -814,6 +858,430 @@ module tb_noc
     end
   endtask
 
+  // Check what the bead monitor reports for one planted fault, then clear it
+  function automatic void expect_planted(string fault, string expected);
+    string seen;
+    seen = u_bead_monitor.kinds_seen();
+    if (seen != expected) begin
+      env.fail($sformatf("bead monitor on %s: reported '%s', expected '%s'", fault, seen, expected
+               ));
+    end else begin
+      $display("cycle %0d: bead monitor on %s: reported '%s' as expected", env.cycle, fault, seen);
+    end
+    u_bead_monitor.clear_violations();
+  endfunction
+
+  // Plant faults on the taps of column 1 and check that the bead monitor names each one
+  task automatic test_bead_monitor();
+    localparam int unsigned ROW0 = 1;
+    localparam int unsigned ROW1 = COLS + 1;
+    localparam int unsigned ROW2 = (ROWS > 2) ? 2 * COLS + 1 : COLS + 1;
+    string moved = BEAD_MIGRATION ? "" : "bead moved without migration";
+    if (ROWS < 3) begin
+      env.fail("the bead monitor self-test needs three rows");
+      return;
+    end
+    u_bead_monitor.expect_violations = 1'b1;
+    u_bead_monitor.clear_violations();
+    repeat (4) @(posedge clk);
+    expect_planted("the booted mesh", "");
+
+    // Open a right boundary of each kind
+    force perm_tap[ROW1][TURN_ES] = 1'b1;
+    repeat (3) @(posedge clk);
+    release perm_tap[ROW1][TURN_ES];
+    repeat (3) @(posedge clk);
+    expect_planted("ES at (1,1) above SW at (1,0)", "clockwise right boundary");
+    force perm_tap[ROW0][TURN_EN] = 1'b1;
+    repeat (3) @(posedge clk);
+    release perm_tap[ROW0][TURN_EN];
+    repeat (3) @(posedge clk);
+    expect_planted("EN at (1,0) below NW at (1,1)", "counter-clockwise right boundary");
+
+    // Drop every permission of one node, which is always safe
+    force perm_tap[ROW0] = '0;
+    repeat (3) @(posedge clk);
+    release perm_tap[ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("no permission at (1,0)", "");
+
+    // Break the bead views
+    force cw_tap[ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a second cw bead at (1,1)", "bead view");
+    force cw_tap[ROW0] = BEAD_BELOW;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("the cw bead below the segment", "bead view");
+
+    // Commit a move that never settles, one that settles after a cycle, and a jump
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    repeat (6) @(posedge clk);
+    release cw_tap[ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead between rows 0 and 1 for six cycles",
+                   BEAD_MIGRATION ? "bead transit" : "bead transit, bead moved without migration");
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    @(posedge clk);
+    force cw_tap[ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW0];
+    release cw_tap[ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw move from row 0 to row 1 and back", moved);
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    force cw_tap[ROW1] = BEAD_ABOVE;
+    force cw_tap[ROW2] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[ROW0];
+    release cw_tap[ROW1];
+    release cw_tap[ROW2];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead jumping two rows",
+                   BEAD_MIGRATION ? "bead step" : "bead step, bead moved without migration");
+
+    // Withdraw a turn under a worm, and one without
+    force lock_tap[ROW0][WEST][SOUTH] = 1'b1;
+    repeat (2) @(posedge clk);
+    force perm_tap[ROW0][TURN_ES] = 1'b0;
+    repeat (2) @(posedge clk);
+    release lock_tap[ROW0][WEST][SOUTH];
+    release perm_tap[ROW0][TURN_ES];
+    repeat (3) @(posedge clk);
+    expect_planted("ES at (1,0) withdrawn under a worm", "turn withdrawn under a worm");
+    force lock_tap[ROW0][WEST][SOUTH] = 1'b1;
+    repeat (2) @(posedge clk);
+    release lock_tap[ROW0][WEST][SOUTH];
+    force perm_tap[ROW0][TURN_ES] = 1'b0;
+    repeat (2) @(posedge clk);
+    release perm_tap[ROW0][TURN_ES];
+    repeat (3) @(posedge clk);
+    expect_planted("ES at (1,0) withdrawn after the worm left", "");
+
+    // Boot with the cw bead of column 1 one row up
+    force cw_tap[ROW0] = BEAD_ABOVE;
+    force cw_tap[ROW1] = BEAD_HERE;
+    assert_reset(4);
+    release_reset();
+    fork
+      begin
+        @(posedge bead_check);
+        repeat (2) @(posedge clk);
+        release cw_tap[ROW0];
+        release cw_tap[ROW1];
+      end
+      wait_boot();
+    join
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead on row 1 at boot",
+                   BEAD_MIGRATION ? "initial bead" : "initial bead, bead moved without migration");
+
+    // Run traffic with the monitor failing again
+    u_bead_monitor.expect_violations = 1'b0;
+    env.random_knobs(1, 1);
+    env.queue_uniform(20 * TILES, 0, 1);
+    drain("traffic after the self-test");
+  endtask
+
+  // Plant bead moves past the limits of an FB-5 at (2,2) on 5x5, and one within them
+  task automatic test_bead_limits();
+    localparam int unsigned WEST_ROW0 = 1;
+    localparam int unsigned WEST_ROW1 = COLS + 1;
+    localparam int unsigned EAST_ROW0 = 3;
+    localparam int unsigned EAST_ROW1 = COLS + 3;
+    localparam int unsigned BELOW_ROW0 = 2;
+    localparam int unsigned BELOW_ROW1 = COLS + 2;
+    string limit = BEAD_MIGRATION ? "bead limit" : "bead moved without migration, bead limit";
+    if (COLS != 5 || ROWS != 5 || pattern_name != "interior") begin
+      env.fail("the bead limit self-test needs the interior pattern on 5x5");
+      return;
+    end
+    u_bead_monitor.expect_violations = 1'b1;
+    u_bead_monitor.clear_violations();
+
+    // Move the cw bead of the west column above M at (1,0)
+    force cw_tap[WEST_ROW0] = BEAD_ABOVE;
+    force cw_tap[WEST_ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[WEST_ROW0];
+    release cw_tap[WEST_ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead above M in column 1", limit);
+
+    // Move the cw bead of the east column within its limit at row 2
+    force cw_tap[EAST_ROW0] = BEAD_ABOVE;
+    force cw_tap[EAST_ROW1] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release cw_tap[EAST_ROW0];
+    release cw_tap[EAST_ROW1];
+    repeat (3) @(posedge clk);
+    expect_planted("a cw bead on row 1 of column 3",
+                   BEAD_MIGRATION ? "" : "bead moved without migration");
+
+    // Move the ccw bead pinned on the south side node (2,1)
+    force ccw_tap[BELOW_ROW1] = BEAD_BELOW;
+    force ccw_tap[BELOW_ROW0] = BEAD_HERE;
+    repeat (3) @(posedge clk);
+    release ccw_tap[BELOW_ROW1];
+    release ccw_tap[BELOW_ROW0];
+    repeat (3) @(posedge clk);
+    expect_planted("the pinned ccw bead moved off (2,1)", limit);
+
+    u_bead_monitor.expect_violations = 1'b0;
+    test_region_random(300);
+  endtask
+
+  function automatic int unsigned tile_at(int unsigned x, int unsigned y);
+    return y * COLS + x;
+  endfunction
+
+  // Drain one phase of bead traffic and check that every packet of it arrived
+  task automatic drain_counted(string phase, int unsigned sent);
+    int unsigned delivered_before = env.delivered_count;
+    drain(phase);
+    if (env.delivered_count - delivered_before != sent) begin
+      env.fail($sformatf(
+               "%s: %0d packets delivered, expected %0d",
+               phase,
+               env.delivered_count - delivered_before,
+               sent
+               ));
+    end
+    $display("cycle %0d: %s: %0d cw and %0d ccw bead moves so far", env.cycle, phase,
+             u_bead_monitor.cw_moves, u_bead_monitor.ccw_moves);
+  endtask
+
+  // Send every enabled tile to its transpose in rounds, which asks for ES below the diagonal
+  task automatic test_bead_transpose();
+    int unsigned rounds = 40;
+    int unsigned sent = 0;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    env.random_knobs(1, 1);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned src = 0; src < TILES; src++) begin
+        int unsigned dst = tile_at((src / COLS) % COLS, (src % COLS) % ROWS);
+        if (env.tile_disabled[src] || env.tile_disabled[dst]) continue;
+        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+        sent++;
+      end
+    end
+    drain_counted("transpose", sent);
+  endtask
+
+  // Send a share of the traffic to one tile and the rest uniformly
+  task automatic test_bead_hotspot();
+    string       hot_text;
+    int unsigned hot_x = COLS / 2;
+    int unsigned hot_y = ROWS / 2;
+    int unsigned hot_pct = 40;
+    int unsigned count = 100 * TILES;
+    int unsigned hot;
+    if ($value$plusargs("HOTSPOT=%s", hot_text)) begin
+      if ($sscanf(hot_text, "%d,%d", hot_x, hot_y) != 2 || hot_x >= COLS || hot_y >= ROWS) begin
+        env.fail($sformatf("cannot read hotspot '%s'", hot_text));
+        return;
+      end
+    end
+    void'($value$plusargs("PACKETS=%d", count));
+    hot = tile_at(hot_x, hot_y);
+    if (env.tile_disabled[hot]) begin
+      env.fail($sformatf("hotspot (%0d,%0d) is disabled", hot_x, hot_y));
+      return;
+    end
+    $display("hotspot (%0d,%0d) takes %0d %% of %0d packets", hot_x, hot_y, hot_pct, count);
+    env.random_knobs(1, 1);
+    env.ej_ready_pct[hot] = 100;
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src = env.pick_source();
+      int unsigned dst = env.chance(hot_pct) ? hot : env.pick_destination(src);
+      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+    end
+    drain_counted("hotspot", count);
+  endtask
+
+  // Send only to destinations that need a restricted turn, around any fault regions
+  task automatic test_bead_turns();
+    int unsigned count = 60 * TILES;
+    int unsigned sent = 0;
+    void'($value$plusargs("PACKETS=%d", count));
+    env.random_knobs(1, 1);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src = env.pick_source();
+      int unsigned dst;
+      int unsigned tries = 0;
+      do begin
+        dst = env.pick_destination(src);
+        tries++;
+      end while (tries < 20 && (dst % COLS == src % COLS || dst / COLS == src / COLS));
+      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+      sent++;
+    end
+    drain_counted("turning traffic", sent);
+  endtask
+
+  // Hold SW at (2,0) with slow 16-flit worms, then ask for ES at (2,1) with eastbound traffic, so
+  // that the cw bead is asked to leave (2,0) while a worm holds SW there
+  task automatic test_bead_held_turn();
+    int unsigned corner = tile_at(2, 0);
+    int unsigned sent = 0;
+    int unsigned waited = 0;
+    int unsigned held;
+    if (COLS != 4 || ROWS != 4) begin
+      env.fail("the held-turn test is written for a 4x4 mesh");
+      return;
+    end
+    env.random_knobs(0, 0);
+    env.ej_ready_pct[tile_at(0, 0)] = 4;
+    env.ej_ready_pct[tile_at(1, 0)] = 4;
+
+    // Start the slow worms and wait until one holds SW at (2,0)
+    for (int unsigned round = 0; round < 6; round++) begin
+      void'(env.send_to(tile_at(2, 1), tile_at(0, 0), PACKET_MAX_LEN));
+      void'(env.send_to(tile_at(2, 2), tile_at(1, 0), PACKET_MAX_LEN));
+      void'(env.send_to(tile_at(2, 3), tile_at(0, 0), PACKET_MAX_LEN));
+      sent += 3;
+    end
+    while (!lock_tap[corner][NORTH][WEST] && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!lock_tap[corner][NORTH][WEST]) begin
+      env.fail("no worm took SW at (2,0) within 4000 cycles");
+    end
+    $display("cycle %0d: a worm holds SW at (2,0), starting ES demand at (2,1)", env.cycle);
+
+    // Ask for ES at (2,1) from the west
+    for (int unsigned round = 0; round < 12; round++) begin
+      void'(env.send_to(tile_at(0, 1), tile_at(3, 0), 4));
+      void'(env.send_to(tile_at(1, 1), tile_at(3, 0), 4));
+      void'(env.send_to(tile_at(0, 2), tile_at(3, 1), 4));
+      void'(env.send_to(tile_at(1, 2), tile_at(2, 0), 2));
+      sent += 4;
+    end
+    drain_counted("SW held at (2,0) under ES demand at (2,1)", sent);
+
+    // Show that the worms held the turn the cw bead would give up
+    held = u_bead_monitor.lock_cycles[corner][TURN_SW];
+    $display("SW at (2,0) held by a worm for %0d cycles", held);
+    if (held < 200) env.fail($sformatf("SW at (2,0) held for only %0d cycles", held));
+  endtask
+
+  // Replay the first review's second finding: a head from the north at (2,1) for (0,0) whose
+  // south output is held by a slow worm, while ES demand at (2,1) pulls the cw bead up
+  task automatic test_bead_finding2();
+    int unsigned slow_tile = tile_at(2, 0);
+    int unsigned junction = tile_at(2, 1);
+    int unsigned sent = 0;
+    int unsigned south_held = 0;
+    bit          done = 1'b0;
+    if (COLS != 4 || ROWS != 4) begin
+      env.fail("the finding-2 test is written for a 4x4 mesh");
+      return;
+    end
+    env.random_knobs(0, 0);
+    env.ej_ready_pct[slow_tile] = 4;
+    for (int unsigned round = 0; round < 10; round++) begin
+      void'(env.send_to(tile_at(2, 3), slow_tile, PACKET_MAX_LEN));
+      sent++;
+      for (int unsigned repeat_index = 0; repeat_index < 3; repeat_index++) begin
+        void'(env.send_to(tile_at(2, 2), tile_at(0, 0), 4));
+        void'(env.send_to(tile_at(0, 1), tile_at(3, 0), 4));
+        void'(env.send_to(tile_at(1, 1), tile_at(3, 0), 4));
+        void'(env.send_to(tile_at(1, 1), slow_tile, 1));
+        sent += 4;
+      end
+    end
+
+    // Count the cycles in which the slow worm holds the south output of (2,1)
+    fork
+      begin
+        drain_counted("finding 2 replay", sent);
+        done = 1'b1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        if (lock_tap[junction][NORTH][SOUTH]) south_held++;
+      end
+    join
+    $display("south output of (2,1) held from the north for %0d cycles", south_held);
+    if (south_held < 200)
+      env.fail($sformatf("south output of (2,1) held for only %0d cycles", south_held));
+  endtask
+
+  // Send every source to every destination once at one length, or to one destination in
+  // +PAIR_SHARE, stepping one column and one row between them so that each source reaches
+  // every part of the mesh
+  task automatic test_pairs_once();
+    int unsigned len = 2;
+    int unsigned share = 1;
+    int unsigned delivered = 0;
+    int unsigned refused = 0;
+    void'($value$plusargs("PAIR_LEN=%d", len));
+    void'($value$plusargs("PAIR_SHARE=%d", share));
+    if (share == 0 || share > TILES) begin
+      env.fail($sformatf("+PAIR_SHARE=%0d outside 1 to %0d", share, TILES));
+      return;
+    end
+    for (int unsigned src = 0; src < TILES; src++) begin
+      bit taken[int unsigned];
+      for (int unsigned step = 0; step < TILES / share; step++) begin
+        int unsigned dst = (share == 1) ? step : (src + 1 + step * (COLS + 1)) % TILES;
+        if (taken.exists(dst)) continue;
+        taken[dst] = 1'b1;
+        void'(env.send_to(src, dst, len));
+        if (env.tile_disabled[src] || env.tile_disabled[dst]) refused++;
+        else delivered++;
+      end
+    end
+    env.shuffle_sources();
+    drain(share == 1 ? "every pair once" : $sformatf("one pair in %0d", share));
+    if (env.delivered_count != delivered || env.refused_count != refused) begin
+      env.fail($sformatf(
+               "%0d delivered and %0d refused, expected %0d and %0d",
+               env.delivered_count,
+               env.refused_count,
+               delivered,
+               refused
+               ));
+    end
+  endtask
+
+  // Boot a mesh whose formation disables every tile: every packet is refused, none delivered
+  task automatic test_all_disabled();
+    int unsigned count = 0;
+    if (env.enabled_tiles() != 0) begin
+      env.fail($sformatf("pattern leaves %0d tiles enabled", env.enabled_tiles()));
+      return;
+    end
+    env.random_knobs(1, 1);
+    for (int unsigned src = 0; src < TILES; src++) begin
+      for (int unsigned dst = 0; dst < TILES; dst++) begin
+        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1)));
+        count++;
+      end
+      void'(env.send(src, 15, 15, 0, 3));
+      count++;
+    end
+    drain("every tile disabled");
+    if (env.delivered_count != 0 || env.refused_count != count || env.err_count != count) begin
+      env.fail($sformatf(
+               "%0d delivered, %0d refused, %0d error responses, expected 0, %0d, %0d",
+               env.delivered_count,
+               env.refused_count,
+               env.err_count,
+               count,
+               count
+               ));
+    end
+    if (u_monitor.link_flits != 0) begin
+      env.fail($sformatf(
+               "%0d flits on the links of a mesh with no enabled tile", u_monitor.link_flits));
+    end
+  endtask
+
   // Disable one corner tile at boot, by fuse or by a held retire request
   task automatic test_disabled_tile(bit by_request, int unsigned count);
     int unsigned corner = $urandom_range(3, 0);
@@ -902,6 +1370,15 @@ module tb_noc
       "flows":             test_flows();
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
+      "bead_monitor":      test_bead_monitor();
+      "bead_limits":       test_bead_limits();
+      "bead_transpose":    test_bead_transpose();
+      "bead_hotspot":      test_bead_hotspot();
+      "bead_turns":        test_bead_turns();
+      "bead_held_turn":    test_bead_held_turn();
+      "bead_finding2":     test_bead_finding2();
+      "all_disabled":      test_all_disabled();
+      "pairs_once":        test_pairs_once();
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -910,8 +1387,10 @@ module tb_noc
                ));
       env.report_outstanding();
     end
-    $display("%0d grant checks, %0d link flits, %0d cycles", u_monitor.checked_hops,
-             u_monitor.link_flits, env.cycle);
+    $display(
+        "%0d grant checks, %0d of them legal only under moved beads, %0d link flits, %0d cycles",
+        u_monitor.checked_hops, u_monitor.moved_bead_hops, u_monitor.link_flits, env.cycle);
+    u_bead_monitor.summary();
     if (env.errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
