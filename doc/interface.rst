@@ -39,6 +39,11 @@ Parameters
      - 2 to 16
      - 4
      - Input FIFO entries per router port
+   * - ``RUNTIME_RETIRE``
+     - 0 or 1
+     - 1
+     - Retirement while the block runs (section Retirement). With 0,
+       ``retire_req_i`` is sampled at the end of reset only.
 
 Tile ``t`` sits at ``x = t % COLS``, ``y = t / COLS``. Every per-tile port of
 ``bk_noc`` is a packed array indexed by ``t``.
@@ -92,7 +97,7 @@ Ports of bk_noc
    * - ``retire_req_i``
      - in
      - per tile
-     - Retirement request, level.
+     - Retirement request, level. Hold it high until ``retire_ack_o`` rises.
    * - ``retire_ack_o``
      - out
      - per tile
@@ -343,7 +348,8 @@ before it, must not be offered again after it.
      - Sampled once
      - Sampled in the first cycle after the synchronized reset releases. A
        tile whose fuse or request is then high stays disabled until the next
-       reset.
+       reset. With ``RUNTIME_RETIRE`` 1 a request that rises later retires
+       the tile in an epoch (section Retirement).
 
 During boot the block forms its fault regions from the tiles whose
 ``harvest_i`` or ``retire_req_i`` was high at the end of reset. The epoch
@@ -363,6 +369,111 @@ its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
 epoch register reads the boot phase.
 
+Retirement
+----------
+
+With ``RUNTIME_RETIRE`` 1 a tile can be taken out of service while the block
+runs. You raise the tile's ``retire_req_i`` and hold it. The block pauses
+injection everywhere, drains the network, forms the fault regions again with
+the tile disabled, loads the new disabled map into every ingress, reopens
+injection and raises the tile's ``retire_ack_o``. This sequence is an epoch.
+The retired tile then refuses its own packets with ``ERR_SRC_DISABLED``, and
+every ingress refuses packets addressed to it with ``ERR_DST_DISABLED``. The
+retirement lasts until reset.
+
+An epoch runs in the following steps. The epoch register shows the phase of
+each step (values in the table of epoch phases).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Phase
+     - What happens
+   * - Request
+     - Run
+     - The OR of the requests of enabled tiles reaches the root over the
+       control tree. The root starts an epoch when it reads a request in the
+       run phase.
+   * - Pause
+     - Pause
+     - The pause command crosses the tree. Each ingress it passes closes at
+       the next packet boundary: a packet whose head has entered the network
+       is completed, and no further head enters. The requests that are high
+       when the command passes a tile join this epoch. Requests that rise
+       later wait for the next epoch.
+   * - Drain
+     - Drain
+     - Packets already in the network are delivered, those addressed to a
+       retiring tile included, whose ejection port keeps delivering. The root
+       sends a drain poll every ``2*D + 4`` cycles and ends the step after
+       two consecutive polls that find every router idle.
+   * - Recompute
+     - Form to extend
+     - The fault regions are formed again from the previous disabled set
+       plus the tiles that joined, as at boot (``routing.rst``, Formation),
+       and the beads are placed again at their initial positions.
+   * - Map and resume
+     - Map, resume
+     - The new disabled map reaches every ingress, then the resume command
+       reopens injection. ``retire_ack_o`` of each joined tile rises as the
+       command passes it and stays high until reset.
+
+A router is idle when its input FIFOs, link registers and ejection buffer
+are empty, every output credit is home, and its ingress has no packet part
+way into the local input port. A head that the ingress has taken but not
+sent into the network does not count. It is held and checked against the
+disabled map in force when the ingress opens again, so it is refused if its
+destination has been retired. A disabled router always counts as idle, and a
+refusal in progress is not network activity, so a disabled or stuck tile
+cannot hold the drain.
+
+A request from a tile that is already disabled (harvested, absorbed,
+sacrificed or retired) starts no epoch. Its ``retire_ack_o`` rises in the
+next run phase, within two cycles when the block is running. A request that
+falls before the pause command passes is dropped, and the epoch may then
+run with nothing to retire. Retirement can disable further tiles by the
+formation rules, as at boot. Those tiles are not acknowledged, because they
+did not request it.
+
+Packets that the ingress accepts are never lost by an epoch. Packets
+offered while the ingress is closed wait on the stream (``inj_tready_o``
+low). A tile that stops accepting ejected packets, or stops in the middle of
+a packet it injects, holds the drain forever. The epoch register then stays
+in the drain phase and sets ``TIMEOUT`` after its bound, and the ``DRAIN``
+register names the lowest tile index whose router was busy at the last drain
+poll.
+
+With ``D = (ROWS-1) + (COLS-1)`` the steps take at most the following
+cycles, apart from the drain, which depends on the traffic. The target is
+3,000 cycles from the rise of ``retire_req_i`` to the first beat that a tile
+can inject again, at 40 % offered load on the default mesh with nothing lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Default 12x8
+   * - Request to the root
+     - ``D + 2``
+     - 20
+   * - Pause wave to the far corner
+     - ``D + 2``
+     - 20
+   * - Drain of the packets in the network
+     - traffic
+     - 1,579 left of the target
+   * - Two idle polls after the drain
+     - ``3*(2*D + 4)``
+     - 120
+   * - Formation, classification, extension and map
+     - the boot bound of section Reset
+     - 1,241
+   * - Resume wave to the far corner
+     - ``D + 2``
+     - 20
+
 Register map
 ------------
 
@@ -377,8 +488,8 @@ ignored. Accesses to the global window complete with no wait state.
    * - 0
      - Global window, offset ``paddr_i[11:0]``, with ``paddr_i[17:12]`` zero
    * - 1
-     - Router windows (not built in this release, every access ends with
-       ``pslverr_o``)
+     - Router windows, router ``x = paddr_i[13:10]``, ``y = paddr_i[17:14]``,
+       offset ``paddr_i[9:0]``
    * - 2, 3
      - Unmapped, ``pslverr_o``
 
@@ -419,11 +530,21 @@ Global window:
      - RW
      - 0
      - Free for software, written per byte with ``pstrb_i``
+   * - 0x014
+     - ``DRAIN``
+     - RO
+     - 0
+     - [7:0] ``TILE`` (lowest index of a busy tile at the last drain poll),
+       [8:8] ``BUSY`` (that poll found a busy router)
 
 Any other offset ends the access with ``pslverr_o``. A write to a read-only
 register completes without error and changes nothing. ``prdata_o`` is zero
 except in the completing cycle of a read. The C header ``sw/bk_regs.h`` gives
-these offsets and fields.
+these offsets and fields, and the router windows below.
+
+``COUNT`` counts the retirement epochs since reset, incremented as each one
+begins. ``DRAIN`` is updated at every drain poll and keeps its value until
+the next one.
 
 Epoch phases (``EPOCH[3:0]``):
 
@@ -446,8 +567,13 @@ Epoch phases (``EPOCH[3:0]``):
      - Resume (the resume command crosses the tree)
    * - 6
      - Run (injection open)
+   * - 7
+     - Pause (the pause command crosses the tree)
+   * - 8
+     - Drain (the network empties)
 
-Values 7 and 8 belong to retirement, which is not built in this release.
+In an epoch the phases run from pause and drain through form, class, extend
+and map to resume and run.
 
 If formation disables every tile (for example the two diagonal tiles of a
 2x2 mesh), boot still ends and every ingress refuses its packets with
@@ -455,6 +581,156 @@ If formation disables every tile (for example the two diagonal tiles of a
 
 A phase other than run that lasts more than ``(4*COLS*ROWS + 8)*(2*D + 4)``
 cycles sets ``TIMEOUT``. The block stays in that phase until it completes.
+
+Router windows
+~~~~~~~~~~~~~~
+
+Every router has a window of 1 KiB at address
+``0x40000 + y*0x4000 + x*0x400``. The access travels down the control tree to
+the router and its answer comes back up, so ``pready_o`` stays low for about
+``2*(x + y) + 2`` cycles, and for at most ``2*(x + y) + 4``. While the root
+distributes the disabled map (the map phase of boot or of an epoch) a router
+window access waits until the map phase has ended. A router coordinate
+outside the mesh, or an offset that the table below does not list, ends the
+access with ``pslverr_o``. A write to a read-only register completes without
+error and changes nothing.
+
+Accesses complete in every phase, during boot and epochs included, and show
+the router's state in that cycle. Before the fault set is sampled the status
+reads 0, the region records and turn masks fill during formation and
+extension, and the beads and permissions take their values in the map phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``paddr_i[19:18]``
+     - ``paddr_i[17:14]``
+     - ``paddr_i[13:10]``
+     - ``paddr_i[9:0]``
+   * - 1
+     - ``y``
+     - ``x``
+     - Register offset
+
+Direction vectors are indexed north 0, east 1, south 2, west 3, and turn
+vectors ES 0, SW 1, EN 2, NW 3. Bead positions read below 0, here 1 and
+above 2, region types and ring positions as in ``routing.rst``.
+
+Router window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``STATUS``
+     - RO
+     - 0
+     - [0:0] ``ENABLED``, [1:1] ``HARVESTED``, [2:2] ``RETIRED``, [3:3]
+       ``SACRIFICED``, [7:4] ``CONN`` (neighbor connected), [19:16] ``X``,
+       [23:20] ``Y`` (the router's coordinates)
+   * - 0x004
+     - ``TURN``
+     - RO
+     - 0
+     - [3:0] ``MASK`` (turn masks), [7:4] ``PERM`` (own turn permissions),
+       [11:8] ``LBDR_LEFT``, [15:12] ``LBDR_RIGHT`` (LBDR bits received from
+       each neighbor)
+   * - 0x008
+     - ``BEAD``
+     - RO
+     - 0
+     - [1:0] ``CW``, [5:4] ``CCW`` (bead positions), [8:8] ``CW_STOP_UP``,
+       [9:9] ``CW_STOP_DOWN``, [10:10] ``CCW_STOP_UP``, [11:11]
+       ``CCW_STOP_DOWN`` (bead limits)
+   * - 0x010
+     - ``REC0``
+     - RO
+     - 0
+     - [3:0] ``TYPE``, [7:4] ``POS`` (ring position), [8:8] ``EXT_SOUTH``,
+       [9:9] ``EXT_NORTH`` (extension flags), [15:12] ``REF_ROW`` (row of M
+       or m), [31:31] ``VALID``
+   * - 0x014
+     - ``BOX0``
+     - RO
+     - 0
+     - [3:0] ``LOW_X``, [7:4] ``LOW_Y``, [11:8] ``HIGH_X``, [15:12]
+       ``HIGH_Y`` (region corners)
+   * - 0x018
+     - ``REC1``
+     - RO
+     - 0
+     - Second region record, fields as ``REC0``
+   * - 0x01C
+     - ``BOX1``
+     - RO
+     - 0
+     - Corners of the second record, fields as ``BOX0``
+   * - 0x040
+     - ``CTRL``
+     - RW
+     - 0
+     - [0:0] ``CLEAR`` (writing 1 clears every counter, reads 0), [1:1]
+       ``FREEZE`` (the counters hold while it is set)
+   * - 0x080
+     - ``FLITS_NORTH``
+     - RO
+     - 0
+     - Flits sent on the north output
+   * - 0x084
+     - ``FLITS_EAST``
+     - RO
+     - 0
+     - Flits sent on the east output
+   * - 0x088
+     - ``FLITS_SOUTH``
+     - RO
+     - 0
+     - Flits sent on the south output
+   * - 0x08C
+     - ``FLITS_WEST``
+     - RO
+     - 0
+     - Flits sent on the west output
+   * - 0x090
+     - ``FLITS_LOCAL``
+     - RO
+     - 0
+     - Flits written into the ejection buffer
+   * - 0x094
+     - ``INJECTED``
+     - RO
+     - 0
+     - Packets whose head entered the network at this tile
+   * - 0x098
+     - ``EJECTED``
+     - RO
+     - 0
+     - Packets whose tail left the ejection port
+   * - 0x09C
+     - ``REFUSED``
+     - RO
+     - 0
+     - Packets refused by the ingress
+   * - 0x0A0
+     - ``MISMATCH``
+     - RO
+     - 0
+     - Length mismatches
+   * - 0x0A4
+     - ``BEAD_MOVES``
+     - RO
+     - 0
+     - Bead moves at this router
+
+The counters are 32 bits wide and wrap. They count from reset. An event
+reaches its counter two cycles after it happens, so a read that completes
+right after the event may not show it yet. A write of ``CLEAR`` with
+``FREEZE`` also set clears the counters and keeps them frozen.
 
 Router ports
 ------------
@@ -516,6 +792,4 @@ the pop, and the sender may spend it in that same cycle.
 Not built in this release
 -------------------------
 
-Bead migration (the beads stay at their initial positions), run-time
-retirement (``retire_req_i`` is sampled at the end of reset only) and the
-router register windows.
+Bead migration (the beads stay at their initial positions).

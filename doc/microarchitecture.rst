@@ -11,8 +11,8 @@ Router structure
 ``bk_router`` contains one ``bk_route`` and one ``bk_in_port`` per input (four
 mesh directions and the local port), one ``bk_alloc``, one ``bk_xbar_out``, one
 ``bk_turn_ctl``, one ``bk_region``, one ``bk_epoch`` (which contains the
-ingress) and one ``bk_lfsr``. Its coordinates enter as the ``coord_i`` port, so
-one module serves every mesh position. Ports are indexed by ``port_e``: north
+ingress and the register window) and one ``bk_lfsr``. Its coordinates enter
+as the ``coord_i`` port, so one module serves every mesh position. Ports are indexed by ``port_e``: north
 0, east 1, south 2, west 3, local 4. A mesh direction index also names the
 neighbor on that side.
 
@@ -215,18 +215,59 @@ bk_region
 
 bk_epoch
   Relays the control tree (``tree_down_i`` to ``tree_down_o`` through one
-  register, the AND and OR reductions of its own state and both children to
-  ``tree_up_o`` through one register) and contains ``bk_ingress``. The
-  ingress opens when the resume command of the boot sequence arrives. It
-  registers each head beat before checking it, forwards accepted packets to
-  the local input port through the registered ``loc_ctl_o``/``loc_data_o``
-  with its own credit counter for that FIFO, and answers refused packets and
-  length mismatches on the error channel.
+  register, the reductions of its own state and both children to
+  ``tree_up_o`` through one register) and contains ``bk_ingress`` and
+  ``bk_regs``. The ingress opens when a resume command passes and closes
+  when a pause command passes. The ingress registers each head beat before
+  checking it, forwards accepted packets to the local input port through the
+  registered ``loc_ctl_o``/``loc_data_o`` with its own credit counter for
+  that FIFO, and answers refused packets and length mismatches on the error
+  channel. While it is closed it completes the packet in progress and holds
+  the next head unchecked. ``idle_o`` of the ingress is high when no packet
+  is part way into the local input port and its credits are home.
+
+  The router's own idle state is ``idle_i`` (FIFOs, link registers,
+  ejection buffer and output credits) and the ingress idle, or high when the
+  node is disabled. In the run phase it goes up the tree as it is. From the
+  pause command on, a sticky busy bit collects it and each drain poll latches
+  the bit as the router's report and clears it. The up reduction carries the
+  AND of the reports (``idle``) and the lowest busy tile index
+  (``busy_tile``, all ones when none).
+
+  With ``RUNTIME_RETIRE`` the node sends ``retire_req_i`` of an enabled tile
+  up the tree as ``retire`` until it joins an epoch. A request that is high
+  when the pause command passes joins: ``retire_o`` rises and stays high
+  until reset. ``retire_ack_o`` rises while the ingress is open for a tile
+  that is retired, or that requests and is disabled. Without
+  ``RUNTIME_RETIRE`` none of this is built and ``retire_o`` is low.
+  Assertions: the ingress is open only in the run phase, ``retire_ack_o``
+  never falls, an acknowledged tile is disabled, a drained node reports
+  every credit home, and the phase commands come in epoch order.
+
+bk_regs
+  The router window. A ``TREE_READ`` or ``TREE_WRITE`` whose ``target`` is
+  this router is answered one cycle after it passes with ``rvalid``, the
+  read data in ``rdata`` and ``rerr`` for an offset outside the table of
+  ``interface.rst``. Every other router keeps those fields zero, so the OR
+  reduction brings the answer to the root. Register fields are read from
+  ``view_i`` and the counters. Counter events (``view_i.flit``,
+  ``view_i.eject``, ``view_i.bead_move`` and the ingress's inject, refuse
+  and mismatch pulses) are registered once before they are counted, to keep
+  the router's late paths out of the adders. Assertion: exactly one answer
+  per addressed command.
 
 bk_epoch_root
   Holds the APB4 slave and the epoch sequencer. After reset it waits until
-  the tree reports every region ready, sends the resume command down the tree
-  and enters the run phase.
+  the tree reports every region ready, runs the region phases, distributes
+  the map, sends the resume command down the tree and enters the run phase.
+  In the run phase a ``retire`` reduction starts an epoch: the pause command,
+  drain polls until two consecutive ones report the network idle, then the
+  region phases, map and resume as at boot. The global window answers from
+  registers with no wait state. A router window access is sent down the tree
+  as ``TREE_READ`` or ``TREE_WRITE`` in a cycle where the sequencer sends
+  nothing, and completes when ``rvalid`` comes back up. No router access is
+  sent in the map phase, and the first map gather waits for an access still
+  in flight, because both use ``rdata``.
 
 Control tree
 ------------
@@ -235,6 +276,57 @@ The root drives router (0,0). Router (0,y) forwards to (0,y+1) and (1,y), and
 router (x,y) with x > 0 forwards to (x+1,y). The depth is
 ``D = (ROWS-1) + (COLS-1)`` router hops after the root's own register.
 Missing children at the mesh edge are tied to ``TREE_UP_NEUTRAL``.
+
+A command reaches router (x,y) ``x + y`` cycles after it leaves the root's
+register, and a reduction that the router registers in cycle ``t`` reaches
+the root in cycle ``t + x + y``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Fields used
+     - Effect at each router
+   * - ``TREE_PHASE``
+     - ``arg``
+     - Enter the region phase in ``arg``
+   * - ``TREE_POLL``
+     - none
+     - Latch the quiet bit (region phases) or the busy bit (drain)
+   * - ``TREE_MAP``
+     - ``arg``, ``addr``, ``wdata``
+     - Gather or load one word of the disabled map
+   * - ``TREE_RESUME``
+     - none
+     - Enter the run phase and open the ingress
+   * - ``TREE_PAUSE``
+     - none
+     - Enter the pause phase, close the ingress, join held retire requests
+   * - ``TREE_READ``, ``TREE_WRITE``
+     - ``target``, ``addr``, ``wdata``
+     - The addressed router answers with ``rvalid``, ``rdata``, ``rerr``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reduction
+     - Operator
+     - Meaning
+   * - ``idle``
+     - AND
+     - Data path idle (run phase) or idle since the previous drain poll
+   * - ``busy_tile``
+     - minimum
+     - Lowest busy tile index, all ones when none
+   * - ``stable``
+     - AND
+     - Region ready (boot) or quiet at the last poll
+   * - ``retire``
+     - OR
+     - An enabled tile requests retirement
+   * - ``rvalid``, ``rerr``, ``rdata``
+     - OR
+     - Router window answer, or a gathered map word
 
 Region phases
 -------------
