@@ -35,6 +35,12 @@ module bk_epoch_root
   localparam int unsigned GAP_W = unsigned'($clog2(POLL_GAP));
   localparam int unsigned EPOCH_COUNT_W = 16;
 
+  // The pause phase lasts while the pause command crosses the tree
+  localparam int unsigned PAUSE_WAIT = DEPTH + 1;
+
+  // A router window answer comes back within two tree passes
+  localparam int unsigned ANSWER_LIMIT = 2 * DEPTH + 3;
+
   // A map word is gathered from the far corner in 2 * DEPTH + 1 cycles
   localparam int unsigned MAP_WORDS = (TILES + TREE_DATA_W - 1) / TREE_DATA_W;
   localparam int unsigned MAP_ROUND = 2 * DEPTH + 3;
@@ -54,12 +60,18 @@ module bk_epoch_root
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned WORD_W = OFFSET_W - WORD_LSB;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
+  localparam int unsigned ROUTER_Y_LSB = 14;
+  localparam int unsigned ROUTER_X_LSB = 10;
+
+  // DRAIN register fields
+  localparam int unsigned DRAIN_BUSY_BIT = 8;
 
   localparam logic [WORD_W-1:0] WORD_ID = WORD_W'(12'h000 >> WORD_LSB);
   localparam logic [WORD_W-1:0] WORD_BUILD0 = WORD_W'(12'h004 >> WORD_LSB);
   localparam logic [WORD_W-1:0] WORD_BUILD1 = WORD_W'(12'h008 >> WORD_LSB);
   localparam logic [WORD_W-1:0] WORD_EPOCH = WORD_W'(12'h00C >> WORD_LSB);
   localparam logic [WORD_W-1:0] WORD_SCRATCH = WORD_W'(12'h010 >> WORD_LSB);
+  localparam logic [WORD_W-1:0] WORD_DRAIN = WORD_W'(12'h014 >> WORD_LSB);
 
   typedef enum logic [2:0] {
     REG_ID      = 3'd0,
@@ -67,6 +79,7 @@ module bk_epoch_root
     REG_BUILD1  = 3'd2,
     REG_EPOCH   = 3'd3,
     REG_SCRATCH = 3'd4,
+    REG_DRAIN   = 3'd5,
     REG_NONE    = 3'd7
   } global_reg_e;
 
@@ -94,6 +107,11 @@ module bk_epoch_root
   logic         [PHASE_CYCLES_W-1:0] phase_cycles_d;
   logic                              timeout_q;
   logic                              timeout_d;
+  logic         [ EPOCH_COUNT_W-1:0] epoch_count_q;
+  logic         [   BUSY_TILE_W-1:0] drain_q;
+  logic         [   BUSY_TILE_W-1:0] drain_d;
+  logic         [               1:0] idle_polls;
+  tree_down_t                        tree_cmd_d;
 
   // APB state
   logic         [      WINDOW_W-1:0] window;
@@ -110,6 +128,14 @@ module bk_epoch_root
   logic                              pready_d;
   logic                              pslverr_q;
   logic         [    APB_DATA_W-1:0] prdata_q;
+  logic         [    APB_DATA_W-1:0] prdata_d;
+  logic                              pslverr_d;
+  coord_t                            router;
+  logic                              router_access;
+  logic                              tree_free;
+  logic                              issue;
+  logic                              answer;
+  logic                              access_q;
 
   // Next boot phase
   function automatic epoch_phase_e next_phase(input epoch_phase_e phase);
@@ -119,6 +145,9 @@ module bk_epoch_root
       PHASE_CLASS:  return PHASE_EXTEND;
       PHASE_EXTEND: return PHASE_MAP;
       PHASE_MAP:    return PHASE_RESUME;
+      PHASE_RUN:    return PHASE_PAUSE;
+      PHASE_PAUSE:  return PHASE_DRAIN;
+      PHASE_DRAIN:  return PHASE_FORM;
       default:      return PHASE_RUN;
     endcase
   endfunction
@@ -134,6 +163,7 @@ module bk_epoch_root
 
   // Count quiet polls, reading each reduction just before the next poll leaves
   assign quiet_polls = (pending_q && tree_up_i.stable) ? quiet_polls_q + 2'd1 : 2'd0;
+  assign idle_polls  = (pending_q && tree_up_i.idle) ? quiet_polls_q + 2'd1 : 2'd0;
 
   always_comb begin
     phase_d       = phase_q;
@@ -144,6 +174,7 @@ module bk_epoch_root
     step_d        = step_q;
     word_d        = word_q;
     gather_d      = gather_q;
+    drain_d       = drain_q;
     tree_down_d   = TREE_DOWN_IDLE;
     case (phase_q)
 
@@ -175,11 +206,14 @@ module bk_epoch_root
         end
       end
 
-      // Gather one map word per round and broadcast it
+      // Gather one map word per round and broadcast it, once no router
+      // window answer can mix into the gathered words
       PHASE_MAP: begin
         step_d   = (32'(step_q) == MAP_ROUND - 1) ? '0 : step_q + STEP_W'(1'b1);
         gather_d = gather_q | tree_up_i.rdata;
-        if (step_q == '0) begin
+        if (step_q == '0 && access_q) begin
+          step_d = step_q;
+        end else if (step_q == '0) begin
           tree_down_d.cmd  = TREE_MAP;
           tree_down_d.arg  = MAP_GATHER;
           tree_down_d.addr = TREE_ADDR_W'(word_q);
@@ -202,6 +236,46 @@ module bk_epoch_root
         phase_d         = PHASE_RUN;
       end
 
+      // Start an epoch on a retire request
+      PHASE_RUN: begin
+        if (RUNTIME_RETIRE && tree_up_i.retire) begin
+          phase_d = PHASE_PAUSE;
+        end
+      end
+
+      // Let the pause command cross the tree
+      PHASE_PAUSE: begin
+        if (gap_q == '0) begin
+          phase_d = PHASE_DRAIN;
+        end else begin
+          gap_d = gap_q - GAP_W'(1'b1);
+        end
+      end
+
+      // Poll until two polls in a row find every router idle, and show the
+      // lowest busy tile of each poll
+      PHASE_DRAIN: begin
+        if (gap_q == '0) begin
+          if (pending_q) begin
+            drain_d                 = '0;
+            drain_d[DRAIN_BUSY_BIT] = !tree_up_i.idle;
+            if (!tree_up_i.idle) begin
+              drain_d[TILE_INDEX_W-1:0] = tree_up_i.busy_tile[TILE_INDEX_W-1:0];
+            end
+          end
+          if (idle_polls == 2'd2) begin
+            phase_d = next_phase(phase_q);
+          end else begin
+            tree_down_d.cmd = TREE_POLL;
+            gap_d           = GAP_W'(POLL_GAP - 1);
+            pending_d       = 1'b1;
+            quiet_polls_d   = idle_polls;
+          end
+        end else begin
+          gap_d = gap_q - GAP_W'(1'b1);
+        end
+      end
+
       default: begin
       end
     endcase
@@ -215,6 +289,10 @@ module bk_epoch_root
       word_d        = '0;
       if (phase_d inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP}) begin
         tree_down_d = phase_command(phase_d);
+      end
+      if (phase_d == PHASE_PAUSE) begin
+        tree_down_d.cmd = TREE_PAUSE;
+        gap_d           = GAP_W'(PAUSE_WAIT);
       end
     end
   end
@@ -238,10 +316,12 @@ module bk_epoch_root
       gather_q       <= '0;
       phase_cycles_q <= '0;
       timeout_q      <= 1'b0;
+      drain_q        <= '0;
+      epoch_count_q  <= '0;
     end else begin
       phase_q        <= phase_d;
       wait_q         <= wait_d;
-      tree_down_q    <= tree_down_d;
+      tree_down_q    <= tree_cmd_d;
       gap_q          <= gap_d;
       pending_q      <= pending_d;
       quiet_polls_q  <= quiet_polls_d;
@@ -250,14 +330,22 @@ module bk_epoch_root
       gather_q       <= gather_d;
       phase_cycles_q <= phase_cycles_d;
       timeout_q      <= timeout_d;
+      drain_q        <= drain_d;
+      if (phase_d == PHASE_PAUSE && phase_q != PHASE_PAUSE && epoch_count_q != '1) begin
+        epoch_count_q <= epoch_count_q + EPOCH_COUNT_W'(1'b1);
+      end
     end
   end
 
   assign tree_down_o = tree_down_q;
 
-  // Decode the global window
-  assign window      = paddr_i[APB_ADDR_W-1-:WINDOW_W];
-  assign word        = paddr_i[OFFSET_W-1:WORD_LSB];
+  // Decode the windows
+  assign window = paddr_i[APB_ADDR_W-1-:WINDOW_W];
+  assign word = paddr_i[OFFSET_W-1:WORD_LSB];
+  assign router.x = paddr_i[ROUTER_X_LSB+:COORD_W];
+  assign router.y = paddr_i[ROUTER_Y_LSB+:COORD_W];
+  assign router_access = psel_i && window == APB_SEL_ROUTER
+                      && 32'(router.x) < COLS && 32'(router.y) < ROWS;
 
   always_comb begin
     reg_sel = REG_NONE;
@@ -268,6 +356,7 @@ module bk_epoch_root
         WORD_BUILD1:  reg_sel = REG_BUILD1;
         WORD_EPOCH:   reg_sel = REG_EPOCH;
         WORD_SCRATCH: reg_sel = REG_SCRATCH;
+        WORD_DRAIN:   reg_sel = REG_DRAIN;
         default:      reg_sel = REG_NONE;
       endcase
     end
@@ -290,7 +379,7 @@ module bk_epoch_root
     epoch                    = '0;
     epoch[3:0]               = phase_q;
     epoch[EPOCH_TIMEOUT_BIT] = timeout_q;
-    epoch[31:16]             = EPOCH_COUNT_W'(0);
+    epoch[31:16]             = epoch_count_q;
   end
 
   always_comb begin
@@ -300,15 +389,54 @@ module bk_epoch_root
       REG_BUILD1:  read_value = build1;
       REG_EPOCH:   read_value = epoch;
       REG_SCRATCH: read_value = scratch_q;
+      REG_DRAIN:   read_value = APB_DATA_W'(drain_q);
       REG_NONE:    read_value = '0;
       default:     read_value = '0;
     endcase
   end
 
-  // Answer in the access phase from registers. An access whose setup fell in
-  // reset finds pready_q low, so it waits until the root leaves reset instead
-  // of hanging.
-  assign pready_d = psel_i && !(penable_i && pready_q);
+  // Send a router window access down the tree in a cycle the sequencer
+  // leaves free. The map phase shares rdata, so no access starts in it.
+  assign tree_free = tree_down_d.cmd == TREE_NOP && phase_q != PHASE_MAP && phase_d != PHASE_MAP;
+  assign issue     = router_access && !access_q && !(penable_i && pready_q) && tree_free;
+  assign answer    = access_q && tree_up_i.rvalid;
+
+  always_comb begin
+    tree_cmd_d = tree_down_d;
+    if (issue) begin
+      tree_cmd_d        = TREE_DOWN_IDLE;
+      tree_cmd_d.cmd    = pwrite_i ? TREE_WRITE : TREE_READ;
+      tree_cmd_d.target = router;
+      tree_cmd_d.addr   = paddr_i[TREE_ADDR_W-1:0];
+      tree_cmd_d.wdata  = pwdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+    end else if (issue) begin
+      access_q <= 1'b1;
+    end else if (answer) begin
+      access_q <= 1'b0;
+    end
+  end
+
+  // Answer the global window in the access phase from registers, and a
+  // router window when its answer is back. An access whose setup fell in
+  // reset finds pready_q low, so it waits until the root leaves reset
+  // instead of hanging.
+  always_comb begin
+    if (router_access) begin
+      pready_d  = answer;
+      pslverr_d = answer && tree_up_i.rerr;
+      prdata_d  = (answer && !pwrite_i) ? tree_up_i.rdata : '0;
+    end else begin
+      pready_d  = psel_i && !(penable_i && pready_q);
+      pslverr_d = pready_d && decode_error;
+      prdata_d  = (pready_d && !pwrite_i) ? read_value : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,8 +445,8 @@ module bk_epoch_root
       prdata_q  <= '0;
     end else begin
       pready_q  <= pready_d;
-      pslverr_q <= pready_d && decode_error;
-      prdata_q  <= (pready_d && !pwrite_i) ? read_value : '0;
+      pslverr_q <= pslverr_d;
+      prdata_q  <= prdata_d;
     end
   end
 
@@ -348,10 +476,7 @@ module bk_epoch_root
     BEAD_MIGRATION,
     RUNTIME_RETIRE,
     paddr_i[WORD_LSB-1:0],
-    tree_up_i.idle,
-    tree_up_i.retire,
-    tree_up_i.rvalid,
-    tree_up_i.rerr
+    tree_up_i.busy_tile[BUSY_TILE_W-1]
   };
 
   // APB protocol
@@ -389,10 +514,29 @@ module bk_epoch_root
   else $error("bk_epoch_root: pready outside an access phase");
 
   a_no_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && !penable_i && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    psel_i && !penable_i && !router_access && $past(
       rst_ni
   ) |=> pready_o)
   else $error("bk_epoch_root: wait state on a global window access");
+
+  a_answer_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |=> ##[0:ANSWER_LIMIT] tree_up_i.rvalid)
+  else $error("bk_epoch_root: router window access not answered in %0d cycles", ANSWER_LIMIT);
+
+  a_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tree_up_i.rvalid |-> access_q)
+  else $error("bk_epoch_root: router window answer without an access");
+
+  a_answer_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> psel_i && penable_i)
+  else $error("bk_epoch_root: router window answer outside an access phase");
+
+  a_no_access_in_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_q == PHASE_MAP && step_q != '0 |-> !access_q)
+  else $error("bk_epoch_root: router window access during a map gather");
 
   a_error_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o)
@@ -436,13 +580,36 @@ module bk_epoch_root
 
   a_poll_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tree_down_o.cmd == TREE_POLL |-> phase_q inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND})
+    tree_down_o.cmd == TREE_POLL |-> phase_q inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND, PHASE_DRAIN})
   else $error("bk_epoch_root: poll sent in phase %0d", phase_q);
 
   a_poll_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tree_down_o.cmd == TREE_POLL |=> (tree_down_o.cmd != TREE_POLL) [* POLL_GAP - 1])
   else $error("bk_epoch_root: polls closer than %0d cycles", POLL_GAP);
+
+  a_drain_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q != $past(
+      phase_q
+  ) && $past(
+      phase_q
+  ) == PHASE_DRAIN |-> $past(
+      pending_q && tree_up_i.idle && quiet_polls_q == 2'd1
+  ))
+  else $error("bk_epoch_root: drain left without two idle polls");
+
+  a_pause_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q == PHASE_PAUSE && $past(
+      phase_q
+  ) == PHASE_RUN |-> tree_down_o.cmd == TREE_PAUSE)
+  else $error("bk_epoch_root: pause phase entered without its command");
+
+  if (!RUNTIME_RETIRE) begin : g_no_epoch
+    a_retire_built :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(phase_q inside {PHASE_PAUSE, PHASE_DRAIN}))
+    else $error("bk_epoch_root: epoch without run-time retirement");
+  end
 
   a_resume_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -460,6 +627,8 @@ module bk_epoch_root
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      loads_q <= '0;
+    end else if (tree_down_o.cmd == TREE_PAUSE) begin
       loads_q <= '0;
     end else if (tree_down_o.cmd == TREE_MAP && tree_down_o.arg == MAP_LOAD) begin
       loads_q <= loads_q + WORD_INDEX_W'(1);

@@ -3,29 +3,31 @@
 module bk_ingress
   import bk_pkg::*;
 #(
-  parameter  int unsigned COLS       = 12,
-  parameter  int unsigned ROWS       = 8,
-  parameter  int unsigned FLIT_W     = 256,
-  parameter  int unsigned FIFO_DEPTH = 4,
-  localparam int unsigned COUNT_W    = 16
+  parameter int unsigned COLS       = 12,
+  parameter int unsigned ROWS       = 8,
+  parameter int unsigned FLIT_W     = 256,
+  parameter int unsigned FIFO_DEPTH = 4
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  coord_t                            coord_i,
-  input  logic                              open_i,
-  input  logic                              enabled_i,
-  input  logic      [   ROWS-1:0][COLS-1:0] disabled_map_i,
-  input  logic                              inj_tvalid_i,
-  output logic                              inj_tready_o,
-  input  logic      [ FLIT_W-1:0]           inj_tdata_i,
-  input  logic                              inj_tlast_i,
-  output logic                              err_valid_o,
-  input  logic                              err_ready_i,
-  output err_resp_t                         err_data_o,
-  output link_ctl_t                         loc_ctl_o,
-  output logic      [ FLIT_W-1:0]           loc_data_o,
-  input  logic                              loc_credit_i,
-  output logic      [COUNT_W-1:0]           mismatch_count_o
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  coord_t                           coord_i,
+  input  logic                             open_i,
+  input  logic                             enabled_i,
+  input  logic      [  ROWS-1:0][COLS-1:0] disabled_map_i,
+  input  logic                             inj_tvalid_i,
+  output logic                             inj_tready_o,
+  input  logic      [FLIT_W-1:0]           inj_tdata_i,
+  input  logic                             inj_tlast_i,
+  output logic                             err_valid_o,
+  input  logic                             err_ready_i,
+  output err_resp_t                        err_data_o,
+  output link_ctl_t                        loc_ctl_o,
+  output logic      [FLIT_W-1:0]           loc_data_o,
+  input  logic                             loc_credit_i,
+  output logic                             idle_o,
+  output logic                             inject_o,
+  output logic                             refuse_o,
+  output logic                             mismatch_o
 );
 
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
@@ -90,7 +92,6 @@ module bk_ingress
   logic                                    err_valid_q;
   logic                                    err_valid_d;
   err_resp_t                               err_data_q;
-  logic       [ COUNT_W-1:0]               mismatch_q;
 
   // Check the head in the front register
   assign front_head = head_t'(front_data_q[HEAD_W-1:0]);
@@ -303,16 +304,14 @@ module bk_ingress
   assign err_valid_o = err_valid_q;
   assign err_data_o  = err_data_q;
 
-  // Count length mismatches, saturating
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mismatch_q <= '0;
-    end else if (send && mismatch && mismatch_q != '1) begin
-      mismatch_q <= mismatch_q + COUNT_W'(1'b1);
-    end
-  end
+  // Report packet events for the counters
+  assign inject_o    = send && is_head;
+  assign refuse_o    = refuse;
+  assign mismatch_o  = send && mismatch;
 
-  assign mismatch_count_o = mismatch_q;
+  // No worm part way into the local input port and every credit home. A held
+  // head has not entered the network, so it does not count.
+  assign idle_o      = kind_q != BEAT_BODY && !loc_ctl_q.valid && credit_q == CREDIT_W'(FIFO_DEPTH);
 
   // Track worms on the local port for the checks below
   logic               worm_open_q;

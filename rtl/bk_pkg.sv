@@ -209,9 +209,12 @@ package bk_pkg;
     head_t     head;
   } err_resp_t;
 
-  // Control tree
+  // Control tree. A busy tile index has one bit above the tile range, so
+  // all ones means no busy tile and the minimum reduction finds the lowest.
   localparam int unsigned TREE_ADDR_W = 10;
   localparam int unsigned TREE_DATA_W = 32;
+  localparam int unsigned TILE_INDEX_W = 2 * COORD_W;
+  localparam int unsigned BUSY_TILE_W = TILE_INDEX_W + 1;
 
   typedef enum logic [2:0] {
     TREE_NOP    = 3'd0,
@@ -234,6 +237,7 @@ package bk_pkg;
 
   typedef struct packed {
     logic                   idle;
+    logic [BUSY_TILE_W-1:0] busy_tile;
     logic                   stable;
     logic                   retire;
     logic                   rvalid;
@@ -255,6 +259,7 @@ package bk_pkg;
 
   localparam tree_up_t TREE_UP_NEUTRAL = '{
       idle: 1'b1,
+      busy_tile: '1,
       stable: 1'b1,
       retire: 1'b0,
       rvalid: 1'b0,
@@ -280,6 +285,7 @@ package bk_pkg;
   localparam int unsigned APB_ADDR_W = 20;
   localparam int unsigned APB_DATA_W = 32;
   localparam logic [1:0] APB_SEL_GLOBAL = 2'b00;
+  localparam logic [1:0] APB_SEL_ROUTER = 2'b01;
   localparam logic [31:0] BK_ID = 32'h424B_0100;
 
   // One-hot mask of a port

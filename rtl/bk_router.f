@@ -8,5 +8,6 @@ bk_turn_ctl.sv
 bk_region.sv
 bk_region_ring.sv
 bk_ingress.sv
+bk_regs.sv
 bk_epoch.sv
 bk_router.sv
