@@ -587,10 +587,12 @@ Router windows
 
 Every router has a window of 1 KiB at address
 ``0x40000 + y*0x4000 + x*0x400``. The access travels down the control tree to
-the router and its answer comes back up, so ``pready_o`` stays low for about
-``2*(x + y) + 2`` cycles, and for at most ``2*(x + y) + 4``. While the root
-distributes the disabled map (the map phase of boot or of an epoch) a router
-window access waits until the map phase has ended. A router coordinate
+the router and its answer comes back up. An access has ``2*(x + y) + 3``
+wait states in the run phase, and at most ``2*(x + y) + 5`` in the other
+phases, except that an access made while the root distributes the disabled
+map (the map phase of boot or of an epoch) waits until the map phase has
+ended. Writes to a router window take all four bytes (``pstrb_i`` is
+ignored there). A router coordinate
 outside the mesh, or an offset that the table below does not list, ends the
 access with ``pslverr_o``. A write to a read-only register completes without
 error and changes nothing.

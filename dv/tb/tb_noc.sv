@@ -25,6 +25,7 @@ module tb_noc
   localparam logic [11:0] REG_BUILD1 = 12'h008;
   localparam logic [11:0] REG_EPOCH = 12'h00C;
   localparam logic [11:0] REG_SCRATCH = 12'h010;
+  localparam logic [11:0] REG_DRAIN = 12'h014;
   localparam logic [31:0] ID_VALUE = 32'h424B_0100;
   localparam logic [3:0] PHASE_BOOT_VALUE = 4'd0;
   localparam logic [3:0] PHASE_RESUME_VALUE = 4'd5;
@@ -217,6 +218,11 @@ module tb_noc
 
   function automatic logic [APB_ADDR_W-1:0] global_addr(logic [11:0] offset);
     return {APB_SEL_GLOBAL, 6'b0, offset};
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] router_addr(int unsigned x, int unsigned y,
+                                                        logic [9:0] offset);
+    return {APB_SEL_ROUTER, 4'(y), 4'(x), offset};
   endfunction
 
   // Access the APB port and check the response
@@ -657,9 +663,11 @@ module tb_noc
       apb_expect(REG_SCRATCH | 12'($urandom_range(3, 0)), scratch, "SCRATCH");
     end
 
+    apb_expect(REG_DRAIN, 32'h0, "DRAIN before any epoch");
+
     // Access unmapped global offsets
     for (int unsigned index = 0; index < 24; index++) begin
-      logic [11:0] offset = (index < 4) ? 12'h014 + 12'(index * 4) : 12'($urandom_range(4095, 20));
+      logic [11:0] offset = (index < 4) ? 12'h018 + 12'(index * 4) : 12'($urandom_range(4095, 24));
       apb_read(global_addr(offset), rdata, 1, 0);
       apb_write(global_addr(offset), $urandom, 4'($urandom), 1, 0);
     end
@@ -669,13 +677,58 @@ module tb_noc
       apb_write(addr, $urandom, 4'hF, 1, 0);
     end
 
-    // Access router and unmapped windows
+    // Access unmapped windows, router coordinates outside the mesh and unmapped router offsets
     for (int unsigned index = 0; index < 24; index++) begin
-      logic [19:0] addr = {2'(index % 3 + 1), 18'($urandom)};
+      logic [19:0] addr = {2'(index % 2 + 2), 18'($urandom)};
       apb_read(addr, rdata, 1, 0);
       apb_write(addr, $urandom, 4'hF, 1, 0);
     end
+    for (int unsigned index = 0; index < 8; index++) begin
+      int unsigned x = (index % 2 == 0 && COLS < 16) ? $urandom_range(
+          15, COLS
+      ) : $urandom_range(
+          COLS - 1, 0
+      );
+      int unsigned y = (index % 2 == 1 && ROWS < 16) ? $urandom_range(
+          15, ROWS
+      ) : $urandom_range(
+          ROWS - 1, 0
+      );
+      logic [9:0] offset = (index < 4) ? 10'h00C : 10'($urandom_range(1023, 256));
+      apb_read(router_addr(x, y, offset), rdata, 1, 0);
+      apb_write(router_addr(x, y, offset), $urandom, 4'hF, 1, 0);
+    end
     apb_expect(REG_SCRATCH, scratch, "SCRATCH after refused writes");
+
+    // Read every router's status, and freeze and clear its counters
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      int unsigned x = tile % COLS;
+      int unsigned y = tile / COLS;
+      logic        error;
+      int unsigned waits;
+      u_apb.read(router_addr(x, y, 10'h000), rdata, error, waits);
+      if (error || rdata != (32'h0000_0001 | (32'(x) << 16) | (32'(y) << 20)
+                             | (32'({x > 0, y > 0, x < COLS - 1, y < ROWS - 1}) << 4))) begin
+        env.fail($sformatf("router (%0d,%0d) STATUS reads 0x%08h, pslverr %0b", x, y, rdata, error
+                 ));
+      end
+      if (waits != 2 * (x + y) + 3) begin
+        env.fail($sformatf("router (%0d,%0d) read took %0d wait states", x, y, waits));
+      end
+      apb_write(router_addr(x, y, 10'h040), 32'h2, 4'hF, 0, 0);
+      u_apb.read(router_addr(x, y, 10'h040), rdata, error, waits);
+      if (error || rdata != 32'h2) begin
+        env.fail($sformatf("router (%0d,%0d) CTRL reads 0x%08h after freeze", x, y, rdata));
+      end
+      apb_write(router_addr(x, y, 10'h040), 32'h1, 4'hF, 0, 0);
+      for (int unsigned counter = 0; counter < 10; counter++) begin
+        u_apb.read(router_addr(x, y, 10'h080 + 10'(4 * counter)), rdata, error, waits);
+        if (error || rdata != 0) begin
+          env.fail($sformatf(
+                   "router (%0d,%0d) counter %0d reads 0x%08h after clear", x, y, counter, rdata));
+        end
+      end
+    end
 
     // Check the epoch count stays put
     repeat (100) @(posedge clk);
