@@ -3,11 +3,21 @@
 #ifndef BK_REGS_H
 #define BK_REGS_H
 
+#include <stdint.h>
+
 /* Window select in address bits 19:18 */
 #define BK_WINDOW_SHIFT        18u
 #define BK_WINDOW_GLOBAL       0u
 #define BK_WINDOW_ROUTER       1u
 #define BK_GLOBAL_BASE         (BK_WINDOW_GLOBAL << BK_WINDOW_SHIFT)
+
+/* Router windows: y in bits 17:14, x in bits 13:10, offset in bits 9:0 */
+#define BK_RTR_Y_SHIFT         14u
+#define BK_RTR_X_SHIFT         10u
+#define BK_RTR_SIZE            0x400u
+#define BK_RTR_BASE(x, y) \
+  ((BK_WINDOW_ROUTER << BK_WINDOW_SHIFT) | ((uint32_t)(y) << BK_RTR_Y_SHIFT) | \
+   ((uint32_t)(x) << BK_RTR_X_SHIFT))
 
 /* Global window offsets */
 #define BK_ID_OFFSET           0x000u
@@ -15,6 +25,7 @@
 #define BK_BUILD1_OFFSET       0x008u
 #define BK_EPOCH_OFFSET        0x00Cu
 #define BK_SCRATCH_OFFSET      0x010u
+#define BK_DRAIN_OFFSET        0x014u
 
 /* ID */
 #define BK_ID_VALUE            0x424B0100u
@@ -43,6 +54,12 @@
 #define BK_EPOCH_COUNT_SHIFT   16u
 #define BK_EPOCH_COUNT_MASK    0xFFFFu
 
+/* DRAIN fields */
+#define BK_DRAIN_TILE_SHIFT    0u
+#define BK_DRAIN_TILE_MASK     0xFFu
+#define BK_DRAIN_BUSY_SHIFT    8u
+#define BK_DRAIN_BUSY_MASK     0x1u
+
 /* Epoch phases */
 #define BK_PHASE_BOOT          0u
 #define BK_PHASE_FORM          1u
@@ -51,6 +68,98 @@
 #define BK_PHASE_MAP           4u
 #define BK_PHASE_RESUME        5u
 #define BK_PHASE_RUN           6u
+#define BK_PHASE_PAUSE         7u
+#define BK_PHASE_DRAIN         8u
+
+/* Router window offsets */
+#define BK_RTR_STATUS_OFFSET       0x000u
+#define BK_RTR_TURN_OFFSET         0x004u
+#define BK_RTR_BEAD_OFFSET         0x008u
+#define BK_RTR_REC0_OFFSET         0x010u
+#define BK_RTR_BOX0_OFFSET         0x014u
+#define BK_RTR_REC1_OFFSET         0x018u
+#define BK_RTR_BOX1_OFFSET         0x01Cu
+#define BK_RTR_CTRL_OFFSET         0x040u
+#define BK_RTR_FLITS_NORTH_OFFSET  0x080u
+#define BK_RTR_FLITS_EAST_OFFSET   0x084u
+#define BK_RTR_FLITS_SOUTH_OFFSET  0x088u
+#define BK_RTR_FLITS_WEST_OFFSET   0x08Cu
+#define BK_RTR_FLITS_LOCAL_OFFSET  0x090u
+#define BK_RTR_INJECTED_OFFSET     0x094u
+#define BK_RTR_EJECTED_OFFSET      0x098u
+#define BK_RTR_REFUSED_OFFSET      0x09Cu
+#define BK_RTR_MISMATCH_OFFSET     0x0A0u
+#define BK_RTR_BEAD_MOVES_OFFSET   0x0A4u
+
+/* STATUS fields */
+#define BK_RTR_STATUS_ENABLED_SHIFT     0u
+#define BK_RTR_STATUS_ENABLED_MASK      0x1u
+#define BK_RTR_STATUS_HARVESTED_SHIFT   1u
+#define BK_RTR_STATUS_HARVESTED_MASK    0x1u
+#define BK_RTR_STATUS_RETIRED_SHIFT     2u
+#define BK_RTR_STATUS_RETIRED_MASK      0x1u
+#define BK_RTR_STATUS_SACRIFICED_SHIFT  3u
+#define BK_RTR_STATUS_SACRIFICED_MASK   0x1u
+#define BK_RTR_STATUS_CONN_SHIFT        4u
+#define BK_RTR_STATUS_CONN_MASK         0xFu
+#define BK_RTR_STATUS_X_SHIFT           16u
+#define BK_RTR_STATUS_X_MASK            0xFu
+#define BK_RTR_STATUS_Y_SHIFT           20u
+#define BK_RTR_STATUS_Y_MASK            0xFu
+
+/* TURN fields */
+#define BK_RTR_TURN_MASK_SHIFT          0u
+#define BK_RTR_TURN_MASK_MASK           0xFu
+#define BK_RTR_TURN_PERM_SHIFT          4u
+#define BK_RTR_TURN_PERM_MASK           0xFu
+#define BK_RTR_TURN_LBDR_LEFT_SHIFT     8u
+#define BK_RTR_TURN_LBDR_LEFT_MASK      0xFu
+#define BK_RTR_TURN_LBDR_RIGHT_SHIFT    12u
+#define BK_RTR_TURN_LBDR_RIGHT_MASK     0xFu
+
+/* BEAD fields */
+#define BK_RTR_BEAD_CW_SHIFT            0u
+#define BK_RTR_BEAD_CW_MASK             0x3u
+#define BK_RTR_BEAD_CCW_SHIFT           4u
+#define BK_RTR_BEAD_CCW_MASK            0x3u
+#define BK_RTR_BEAD_CW_STOP_UP_SHIFT    8u
+#define BK_RTR_BEAD_CW_STOP_UP_MASK     0x1u
+#define BK_RTR_BEAD_CW_STOP_DOWN_SHIFT  9u
+#define BK_RTR_BEAD_CW_STOP_DOWN_MASK   0x1u
+#define BK_RTR_BEAD_CCW_STOP_UP_SHIFT   10u
+#define BK_RTR_BEAD_CCW_STOP_UP_MASK    0x1u
+#define BK_RTR_BEAD_CCW_STOP_DOWN_SHIFT 11u
+#define BK_RTR_BEAD_CCW_STOP_DOWN_MASK  0x1u
+
+/* REC0 and REC1 fields */
+#define BK_RTR_REC0_TYPE_SHIFT          0u
+#define BK_RTR_REC0_TYPE_MASK           0xFu
+#define BK_RTR_REC0_POS_SHIFT           4u
+#define BK_RTR_REC0_POS_MASK            0xFu
+#define BK_RTR_REC0_EXT_SOUTH_SHIFT     8u
+#define BK_RTR_REC0_EXT_SOUTH_MASK      0x1u
+#define BK_RTR_REC0_EXT_NORTH_SHIFT     9u
+#define BK_RTR_REC0_EXT_NORTH_MASK      0x1u
+#define BK_RTR_REC0_REF_ROW_SHIFT       12u
+#define BK_RTR_REC0_REF_ROW_MASK        0xFu
+#define BK_RTR_REC0_VALID_SHIFT         31u
+#define BK_RTR_REC0_VALID_MASK          0x1u
+
+/* BOX0 and BOX1 fields */
+#define BK_RTR_BOX0_LOW_X_SHIFT         0u
+#define BK_RTR_BOX0_LOW_X_MASK          0xFu
+#define BK_RTR_BOX0_LOW_Y_SHIFT         4u
+#define BK_RTR_BOX0_LOW_Y_MASK          0xFu
+#define BK_RTR_BOX0_HIGH_X_SHIFT        8u
+#define BK_RTR_BOX0_HIGH_X_MASK         0xFu
+#define BK_RTR_BOX0_HIGH_Y_SHIFT        12u
+#define BK_RTR_BOX0_HIGH_Y_MASK         0xFu
+
+/* CTRL fields */
+#define BK_RTR_CTRL_CLEAR_SHIFT         0u
+#define BK_RTR_CTRL_CLEAR_MASK          0x1u
+#define BK_RTR_CTRL_FREEZE_SHIFT        1u
+#define BK_RTR_CTRL_FREEZE_MASK         0x1u
 
 /* Error response codes */
 #define BK_ERR_DST_OUTSIDE     1u

@@ -53,6 +53,30 @@ def main():
             checks.append((f"BK_{name}_{field}_SHIFT", int(low)))
             checks.append((f"BK_{name}_{field}_MASK", (1 << width) - 1))
 
+    # Router window layout
+    layout = table_rows(text, "Router windows\n~~~~~~~~~~~~~~")
+    if layout != [["1", "``y``", "``x``", "Register offset"]]:
+        raise SystemExit(f"check_regs: unexpected router window layout {layout}")
+    checks.append(("BK_WINDOW_ROUTER", 1))
+    checks.append(("BK_RTR_Y_SHIFT", 14))
+    checks.append(("BK_RTR_X_SHIFT", 10))
+    checks.append(("BK_RTR_SIZE", 1 << 10))
+    checks.append(("BK_RTR_BASE(3, 5)", (1 << 18) | (5 << 14) | (3 << 10)))
+
+    # Registers and fields of the router windows. A register whose fields are
+    # those of another one has no macros of its own.
+    router_rows = table_rows(text, "Router window:")
+    if len(router_rows) < 18:
+        raise SystemExit(f"check_regs: only {len(router_rows)} router window registers parsed")
+    for row in router_rows:
+        offset, name, _access, reset, fields = row
+        name = name.strip("`")
+        checks.append((f"BK_RTR_{name}_OFFSET", int(offset, 16)))
+        for high, low, field in re.findall(r"\[(\d+):(\d+)\] ``(\w+)``", fields):
+            width = int(high) - int(low) + 1
+            checks.append((f"BK_RTR_{name}_{field}_SHIFT", int(low)))
+            checks.append((f"BK_RTR_{name}_{field}_MASK", (1 << width) - 1))
+
     # Error codes
     for row in table_rows(text, "bits 34:32 are the code"):
         code, name = row[0], row[1].strip("`")
