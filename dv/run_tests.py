@@ -16,6 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SIM = os.path.join(ROOT, "tools", "sim.sh")
 MODEL = os.path.join(ROOT, "dv", "model", "gen_tables.py")
 REGION_MODEL = os.path.join(ROOT, "dv", "model", "gen_region_tables.py")
+WINDOW_MODEL = os.path.join(ROOT, "dv", "model", "gen_window_tables.py")
 REGION_TOPS = ("tb_region",)
 RTL_LIST = "rtl/bk_noc.f"
 DEFAULT_FILES = ["dv/tb/tb_noc.f"]
@@ -36,6 +37,7 @@ class Test:
         self.random_init = False
         self.known_issue = None
         self.pattern = None
+        self.scenario = None
         self.seed = seed_of(name)
 
     @property
@@ -94,6 +96,9 @@ def parse_list(path):
                 elif key == "pattern" and value:
                     test.pattern = value
                     test.plusargs.append(f"+PATTERN={value}")
+                elif key == "scenario" and value:
+                    test.scenario = value
+                    test.plusargs.append(f"+SCENARIO={value}")
                 elif key.isupper() and value:
                     test.params[key] = value
                 else:
@@ -141,7 +146,7 @@ def generate_tables(keys, build, script=MODEL, folder="tables", product="legal.h
     return tables
 
 
-def command_of(test, build_dir, table, regions=None):
+def command_of(test, build_dir, table, regions=None, windows=None):
     command = [SIM, "--build", build_dir, "--top", test.top, "--seed", str(test.seed)]
     if test.random_init:
         command += ["--random-init", "bk_noc"]
@@ -155,10 +160,12 @@ def command_of(test, build_dir, table, regions=None):
         command.append(f"+LEGAL={table}")
     if regions:
         command.append(f"+REGIONS={os.path.dirname(regions)}")
+    if windows:
+        command.append(f"+WINDOWS={os.path.dirname(windows)}")
     return command
 
 
-def run_test(test, build, table, regions, default_timeout):
+def run_test(test, build, table, regions, windows, default_timeout):
     """Run one test; return (outcome, reason, seconds, log path).
 
     The outcome is "pass", "fail" for a test that ran and failed, or "broken" for a missing
@@ -168,7 +175,7 @@ def run_test(test, build, table, regions, default_timeout):
     build_dir = os.path.join(build, test.name)
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "sim.log")
-    command = command_of(test, build_dir, table, regions)
+    command = command_of(test, build_dir, table, regions, windows)
     timeout = test.timeout or default_timeout
     started = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -248,6 +255,8 @@ def main(argv=None):
     tables = generate_tables({test.table_key for test in tests}, build, jobs=args.jobs)
     regions = generate_tables({test.size for test in tests if test.needs_regions}, build,
                               REGION_MODEL, "regions", "summary.hex", args.jobs)
+    windows = generate_tables({test.size for test in tests if test.scenario}, build,
+                              WINDOW_MODEL, "windows", "summary.hex", args.jobs)
 
     results = {}
     done = [0]
@@ -255,7 +264,7 @@ def main(argv=None):
 
     def job(test):
         outcome = run_test(test, build, tables.get(test.table_key), regions.get(test.size),
-                           args.timeout)
+                           windows.get(test.size) if test.scenario else None, args.timeout)
         with lock:
             done[0] += 1
             result, reason, seconds, log_path = outcome

@@ -1,0 +1,336 @@
+#!/usr/bin/env python3
+"""Router window table generator"""
+
+import argparse
+import os
+import sys
+import time
+
+import bk_model as bm
+import bk_regions as br
+import gen_region_tables as grt
+import gen_tables as gt
+
+NAME_CHARS = 32
+STAGES = 3
+
+# Bit positions of a view.hex word
+VIEW_STATUS = 0
+VIEW_CONN = 4
+VIEW_MASK = 8
+VIEW_CW = 12
+VIEW_CCW = 14
+VIEW_LIMIT = 16
+VIEW_PERM = 20
+VIEW_LBDR_LEFT = 24
+VIEW_LBDR_RIGHT = 28
+VIEW_REF_M = 32
+VIEW_REF_SMALL_M = 33
+VIEW_RETIRE_NOW = 34
+VIEW_HARVEST_BOOT = 35
+VIEW_RETIRE_BOOT = 36
+VIEW_RECORDS = 37
+VIEW_STAGE_VALID = 40
+VIEW_DIGITS = 11
+
+# node_status_t, packed with enabled in the top bit
+STATUS_SACRIFICED = 0
+STATUS_RETIRED = 1
+STATUS_HARVESTED = 2
+STATUS_ENABLED = 3
+
+# bead_limit_t, packed with cw_stop_up in the top bit
+LIMIT_CCW_DOWN = 0
+LIMIT_CCW_UP = 1
+LIMIT_CW_DOWN = 2
+LIMIT_CW_UP = 3
+
+
+class Scenario:
+    """Boot faults followed by up to two epochs of run-time retirements."""
+
+    def __init__(self, name, mesh, feeds, epochs, expect=None, moves_reference=False):
+        self.name = name
+        self.mesh = mesh
+        self.feeds = dict(feeds)
+        self.epochs = [frozenset(epoch) for epoch in epochs]
+        self.expect = expect or {}
+        self.moves_reference = moves_reference
+        self.stages = []
+
+        # Form at boot, then grow the disabled set at each epoch
+        retired = set()
+        formation = br.form(mesh, self.feeds)
+        self.stages.append(formation)
+        for epoch in self.epochs:
+            retired |= epoch
+            formation = br.form(mesh, set(self.feeds) | retired, formation.disabled)
+            self.stages.append(formation)
+        self.maps = [br.RegionMap(formation) for formation in self.stages]
+
+    def retired_by(self, stage):
+        found = set()
+        for epoch in self.epochs[:stage]:
+            found |= epoch
+        return found
+
+    def sacrificed_by(self, stage):
+        found = set()
+        for formation in self.stages[:stage + 1]:
+            found |= formation.sacrificed
+        return found
+
+    def references(self, stage):
+        """Every M and every m of the regions of one stage."""
+        region_map = self.maps[stage]
+        big, small = set(), set()
+        for region in region_map.regions:
+            ref_m, ref_small_m = region_map.reference_nodes(region)
+            if ref_m is not None:
+                big.add(ref_m)
+            if ref_small_m is not None:
+                small.add(ref_small_m)
+        return big, small
+
+    def describe(self, stage):
+        mesh = self.mesh
+        formation = self.stages[stage]
+        big, small = self.references(stage)
+        retired = " ".join(mesh.name(node) for node in sorted(self.epochs[stage - 1])) if stage else "-"
+        return (f"{self.name} stage {stage}: retired {retired}, {len(formation.enabled)} enabled, "
+                f"regions {', '.join(str(r) for r in formation.regions) or 'none'}, "
+                f"M {' '.join(mesh.name(n) for n in sorted(big)) or '-'}, "
+                f"m {' '.join(mesh.name(n) for n in sorted(small)) or '-'}")
+
+    def print_map(self, stage):
+        mesh = self.mesh
+        formation = self.stages[stage]
+        retired = self.retired_by(stage)
+        sacrificed = self.sacrificed_by(stage)
+        for y in range(mesh.rows - 1, -1, -1):
+            cells = []
+            for x in range(mesh.cols):
+                node = mesh.index(x, y)
+                if node in retired:
+                    cells.append("R")
+                elif node in self.feeds:
+                    cells.append("X")
+                elif node in sacrificed:
+                    cells.append("s")
+                elif node in formation.disabled:
+                    cells.append("x")
+                else:
+                    cells.append(".")
+            print(f"    {y:2d} " + " ".join(cells))
+
+    def view_word(self, stage, node):
+        mesh = self.mesh
+        formation = self.stages[stage]
+        region_map = self.maps[stage]
+        feed = self.feeds.get(node, 0)
+        word = 1 << VIEW_STAGE_VALID
+        word |= bool(feed & grt.FEED_HARVEST) << VIEW_HARVEST_BOOT
+        word |= bool(feed & grt.FEED_RETIRE) << VIEW_RETIRE_BOOT
+        if stage:
+            word |= (node in self.epochs[stage - 1]) << VIEW_RETIRE_NOW
+
+        # Status
+        enabled = node in formation.enabled
+        retired = bool(feed & grt.FEED_RETIRE) or node in self.retired_by(stage)
+        status = enabled << STATUS_ENABLED
+        status |= bool(feed & grt.FEED_HARVEST) << STATUS_HARVESTED
+        status |= retired << STATUS_RETIRED
+        status |= (node in self.sacrificed_by(stage)) << STATUS_SACRIFICED
+        word |= status << VIEW_STATUS
+        if not enabled:
+            return word
+
+        # Connectivity, masks, permissions and the neighbor bits at the initial beads
+        state = region_map.initial_beads()
+        node_bits, _ = gt.region_node_words(region_map, state, node)
+        conn, perm, left, right = gt.node_fields(node_bits)
+        word |= conn << VIEW_CONN
+        word |= region_map.mask_bits(node) << VIEW_MASK
+        word |= perm << VIEW_PERM
+        word |= left << VIEW_LBDR_LEFT
+        word |= right << VIEW_LBDR_RIGHT
+        word |= state.cw[node] << VIEW_CW
+        word |= state.ccw[node] << VIEW_CCW
+        word |= self.limit_bits(stage, node) << VIEW_LIMIT
+
+        big, small = self.references(stage)
+        word |= (node in big) << VIEW_REF_M
+        word |= (node in small) << VIEW_REF_SMALL_M
+        word |= len(region_map.records.get(node, [])) << VIEW_RECORDS
+        return word
+
+    def limit_bits(self, stage, node):
+        """bead_limit_t of a node: a bead here may not move past its segment's limit."""
+        x, y = self.mesh.coord(node)
+        for segment, (cw_low, cw_high, ccw_low, ccw_high) in self.maps[stage].bead_limits().items():
+            if segment.col == x and segment.low <= y <= segment.high:
+                bits = (y >= cw_high) << LIMIT_CW_UP
+                bits |= (y <= cw_low) << LIMIT_CW_DOWN
+                bits |= (y >= ccw_high) << LIMIT_CCW_UP
+                bits |= (y <= ccw_low) << LIMIT_CCW_DOWN
+                return bits
+        raise ValueError(f"node {self.mesh.name(node)} lies in no column segment")
+
+    def record_words(self, stage, node):
+        found = self.maps[stage].records.get(node, []) if node in self.stages[stage].enabled else []
+        return [grt.record_word(record) for record in found]
+
+
+def scenarios(mesh):
+    """Named retirement scenarios of one mesh size, some with disabled sets worked by hand."""
+    at = mesh.index
+    cols, rows = mesh.cols, mesh.rows
+    found = []
+
+    def add(name, feeds, epochs, expect=None, moves_reference=False):
+        found.append(Scenario(name, mesh, feeds, [{at(*tile) for tile in epoch} for epoch in epochs],
+                              expect, moves_reference))
+
+    # One interior tile of a fault-free mesh
+    middle = (cols // 2, rows // 2)
+    add("retire-one", {}, [[middle]], {1: {at(*middle)}})
+
+    # Three tiles far apart in one epoch, then a fourth in a second epoch
+    if cols >= 8 and rows >= 6:
+        first = [(1, 1), (cols - 3, rows - 2), (cols // 2, 2)]
+        add("retire-several", {}, [first], {1: {at(*tile) for tile in first}})
+        add("retire-two-epochs", {}, [[(2, rows - 3)], [(cols - 2, 2)]],
+            {1: {at(2, rows - 3)}, 2: {at(2, rows - 3), at(cols - 2, 2)}})
+
+    # An FB-5 whose south extension ends at M in row 0, then a retirement under
+    # that extension, so M moves up onto the new region's ring
+    if cols >= 5 and rows >= 5:
+        region = (cols // 2, rows - 2)
+        below = (cols // 2 - 1, 1)
+        add("retire-reference", {at(*region): grt.FEED_HARVEST}, [[below]], moves_reference=True)
+
+    # Design review finding 8: the partition decision of boot stands after a retirement
+    if (cols, rows) == (12, 8):
+        fuses = {at(5, y): grt.FEED_HARVEST for y in (0, 2, 4, 6, 7)}
+        add("finding8", fuses, [[(6, 3)]],
+            {0: grt.columns(mesh, 0, 5), 1: grt.columns(mesh, 0, 6)})
+
+        # Finding 9: a harvested tile that never ends its packet, while another retires
+        add("finding9", {at(7, 4): grt.FEED_HARVEST}, [[(3, 2)]], {0: {at(7, 4)}, 1: {at(7, 4), at(3, 2)}})
+
+        # Finding 10: a tile retired at run time, then reset with its request held
+        add("finding10", {}, [[(4, 4)]], {1: {at(4, 4)}})
+
+        # The retirement under load
+        add("retire-load", {}, [[(8, 5)]], {1: {at(8, 5)}})
+    return found
+
+
+def name_word(name):
+    return name.encode("ascii")[:NAME_CHARS].rjust(NAME_CHARS, b"\0").hex()
+
+
+def check(scenario):
+    """Problems with a scenario's hand-worked sets or its intent, as text."""
+    mesh = scenario.mesh
+    problems = []
+    for stage, disabled in scenario.expect.items():
+        got = scenario.stages[stage].disabled
+        if got != frozenset(disabled):
+            problems.append(f"{scenario.name} stage {stage} disables "
+                            f"{sorted(mesh.name(n) for n in got)}, worked by hand "
+                            f"{sorted(mesh.name(n) for n in disabled)}")
+    for stage in range(1, len(scenario.stages)):
+        lost = scenario.stages[stage - 1].disabled - scenario.stages[stage].disabled
+        if lost:
+            problems.append(f"{scenario.name} stage {stage} enables {sorted(mesh.name(n) for n in lost)} again")
+    if scenario.moves_reference and scenario.references(0) == scenario.references(1):
+        problems.append(f"{scenario.name}: the retirement moves neither M nor m")
+    return problems
+
+
+def write_tables(cols, rows, out_dir):
+    mesh = bm.Mesh(cols, rows)
+    started = time.monotonic()
+    slots = gt.region_records()
+    print(f"gen_window_tables: {cols}x{rows} mesh")
+
+    # Form every stage of every scenario and check it
+    found = scenarios(mesh)
+    for scenario in found:
+        for stage in range(len(scenario.stages)):
+            print(f"gen_window_tables: {scenario.describe(stage)}")
+            scenario.print_map(stage)
+            most = max((len(records) for records in scenario.maps[stage].records.values()), default=0)
+            if most > slots:
+                print(f"gen_window_tables: {scenario.name} stage {stage} needs {most} records at one node",
+                      file=sys.stderr)
+                return 1
+        problems = check(scenario)
+        for problem in problems:
+            print(f"gen_window_tables: {problem}", file=sys.stderr)
+        if problems:
+            return 1
+
+    # Write one view word and the records of every scenario, stage and node
+    view_lines = []
+    record_lines = []
+    for scenario in found:
+        for stage in range(STAGES):
+            for node in mesh.nodes():
+                if stage >= len(scenario.stages):
+                    view_lines.append(f"{0:0{VIEW_DIGITS}x}\n")
+                    record_lines.extend(f"{0:08x}\n" for _ in range(slots))
+                    continue
+                view_lines.append(f"{scenario.view_word(stage, node):0{VIEW_DIGITS}x}\n")
+                words = scenario.record_words(stage, node)
+                words += [0] * (slots - len(words))
+                record_lines.extend(f"{word:08x}\n" for word in words)
+    files = {
+        "summary.hex": [f"{value:08x}\n" for value in (len(found), cols, rows, slots, STAGES)],
+        "names.hex": [name_word(scenario.name) + "\n" for scenario in found],
+        "view.hex": view_lines,
+        "records.hex": record_lines,
+    }
+    os.makedirs(out_dir, exist_ok=True)
+    for file_name, lines in files.items():
+        with open(os.path.join(out_dir, file_name), "w", encoding="ascii") as handle:
+            handle.writelines(lines)
+    with open(os.path.join(out_dir, "windows.txt"), "w", encoding="ascii") as handle:
+        handle.write(
+            f"Expected router state of {len(found)} retirement scenarios on a {cols}x{rows} mesh,\n"
+            f"after boot (stage 0) and after each epoch (stages 1 and 2), beads at their initial\n"
+            f"positions.\n"
+            f"summary.hex: scenario count, COLS, ROWS, records per node, stages per scenario.\n"
+            f"names.hex: one {NAME_CHARS}-character ASCII name per scenario, right-aligned.\n"
+            f"view.hex: one {VIEW_DIGITS}-digit word per scenario, stage and node, line\n"
+            f"  (scenario*{STAGES} + stage)*TILES + node: status 3:0 (node_status_t), conn 7:4,\n"
+            f"  mask 11:8, cw 13:12, ccw 15:14, limit 19:16 (bead_limit_t), perm 23:20,\n"
+            f"  nbr_left 27:24, nbr_right 31:28, M 32, m 33, retire requested for this stage's\n"
+            f"  epoch 34, harvest_i at boot 35, retire_req_i at boot 36, record count 39:37,\n"
+            f"  stage present 40.\n"
+            f"records.hex: {slots} region_rec_t words per scenario, stage and node, zero when unused.\n"
+            f"Generated by dv/model/gen_window_tables.py --cols {cols} --rows {rows}.\n"
+        )
+        for scenario in found:
+            for stage in range(len(scenario.stages)):
+                handle.write(scenario.describe(stage) + "\n")
+    print(f"gen_window_tables: wrote {len(found)} scenarios to {out_dir} in {time.monotonic() - started:.1f} s")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the expected router windows of retirement scenarios.")
+    parser.add_argument("--cols", type=int, required=True)
+    parser.add_argument("--rows", type=int, required=True)
+    parser.add_argument("--out", required=True, help="output directory")
+    args = parser.parse_args(argv)
+    try:
+        return write_tables(args.cols, args.rows, args.out)
+    except ValueError as error:
+        print(f"gen_window_tables: {error}", file=sys.stderr)
+        return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
