@@ -14,36 +14,54 @@ import gen_tables as gt
 NAME_CHARS = 32
 STAGES = 3
 
-# Bit positions of a view.hex word
+# Bit positions of a view.hex word: the STATUS, TURN and BEAD registers of the
+# router window, then what the testbench needs to drive and check a scenario
 VIEW_STATUS = 0
-VIEW_CONN = 4
-VIEW_MASK = 8
-VIEW_CW = 12
-VIEW_CCW = 14
-VIEW_LIMIT = 16
-VIEW_PERM = 20
-VIEW_LBDR_LEFT = 24
-VIEW_LBDR_RIGHT = 28
-VIEW_REF_M = 32
-VIEW_REF_SMALL_M = 33
-VIEW_RETIRE_NOW = 34
-VIEW_HARVEST_BOOT = 35
-VIEW_RETIRE_BOOT = 36
-VIEW_RECORDS = 37
-VIEW_STAGE_VALID = 40
-VIEW_DIGITS = 11
+VIEW_TURN = 24
+VIEW_BEAD = 40
+VIEW_REF_M = 52
+VIEW_REF_SMALL_M = 53
+VIEW_RETIRE_NOW = 54
+VIEW_HARVEST_BOOT = 55
+VIEW_RETIRE_BOOT = 56
+VIEW_RECORDS = 57
+VIEW_STAGE_VALID = 60
+VIEW_DIGITS = 16
 
-# node_status_t, packed with enabled in the top bit
-STATUS_SACRIFICED = 0
-STATUS_RETIRED = 1
-STATUS_HARVESTED = 2
-STATUS_ENABLED = 3
+# Fields of the STATUS register
+STATUS_ENABLED = 0
+STATUS_HARVESTED = 1
+STATUS_RETIRED = 2
+STATUS_SACRIFICED = 3
+STATUS_CONN = 4
+STATUS_X = 16
+STATUS_Y = 20
 
-# bead_limit_t, packed with cw_stop_up in the top bit
-LIMIT_CCW_DOWN = 0
-LIMIT_CCW_UP = 1
-LIMIT_CW_DOWN = 2
-LIMIT_CW_UP = 3
+# Fields of the TURN register
+TURN_MASK = 0
+TURN_PERM = 4
+TURN_LBDR_LEFT = 8
+TURN_LBDR_RIGHT = 12
+
+# Fields of the BEAD register
+BEAD_CW = 0
+BEAD_CCW = 4
+BEAD_CW_STOP_UP = 8
+BEAD_CW_STOP_DOWN = 9
+BEAD_CCW_STOP_UP = 10
+BEAD_CCW_STOP_DOWN = 11
+
+# Fields of the REC and BOX registers
+REC_TYPE = 0
+REC_POS = 4
+REC_EXT_SOUTH = 8
+REC_EXT_NORTH = 9
+REC_REF_ROW = 12
+REC_VALID = 31
+BOX_LOW_X = 0
+BOX_LOW_Y = 4
+BOX_HIGH_X = 8
+BOX_HIGH_Y = 12
 
 
 class Scenario:
@@ -135,28 +153,33 @@ class Scenario:
             word |= (node in self.epochs[stage - 1]) << VIEW_RETIRE_NOW
 
         # Status
+        x, y = mesh.coord(node)
         enabled = node in formation.enabled
         retired = bool(feed & grt.FEED_RETIRE) or node in self.retired_by(stage)
         status = enabled << STATUS_ENABLED
         status |= bool(feed & grt.FEED_HARVEST) << STATUS_HARVESTED
         status |= retired << STATUS_RETIRED
         status |= (node in self.sacrificed_by(stage)) << STATUS_SACRIFICED
-        word |= status << VIEW_STATUS
+        status |= x << STATUS_X
+        status |= y << STATUS_Y
         if not enabled:
-            return word
+            return word | status << VIEW_STATUS
 
         # Connectivity, masks, permissions and the neighbor bits at the initial beads
         state = region_map.initial_beads()
         node_bits, _ = gt.region_node_words(region_map, state, node)
         conn, perm, left, right = gt.node_fields(node_bits)
-        word |= conn << VIEW_CONN
-        word |= region_map.mask_bits(node) << VIEW_MASK
-        word |= perm << VIEW_PERM
-        word |= left << VIEW_LBDR_LEFT
-        word |= right << VIEW_LBDR_RIGHT
-        word |= state.cw[node] << VIEW_CW
-        word |= state.ccw[node] << VIEW_CCW
-        word |= self.limit_bits(stage, node) << VIEW_LIMIT
+        status |= conn << STATUS_CONN
+        word |= status << VIEW_STATUS
+        turn = region_map.mask_bits(node) << TURN_MASK
+        turn |= perm << TURN_PERM
+        turn |= left << TURN_LBDR_LEFT
+        turn |= right << TURN_LBDR_RIGHT
+        word |= turn << VIEW_TURN
+        bead = state.cw[node] << BEAD_CW
+        bead |= state.ccw[node] << BEAD_CCW
+        bead |= self.limit_bits(stage, node)
+        word |= bead << VIEW_BEAD
 
         big, small = self.references(stage)
         word |= (node in big) << VIEW_REF_M
@@ -165,20 +188,36 @@ class Scenario:
         return word
 
     def limit_bits(self, stage, node):
-        """bead_limit_t of a node: a bead here may not move past its segment's limit."""
+        """Stop bits of the BEAD register: a bead here may not move past its segment's limit."""
         x, y = self.mesh.coord(node)
         for segment, (cw_low, cw_high, ccw_low, ccw_high) in self.maps[stage].bead_limits().items():
             if segment.col == x and segment.low <= y <= segment.high:
-                bits = (y >= cw_high) << LIMIT_CW_UP
-                bits |= (y <= cw_low) << LIMIT_CW_DOWN
-                bits |= (y >= ccw_high) << LIMIT_CCW_UP
-                bits |= (y <= ccw_low) << LIMIT_CCW_DOWN
+                bits = (y >= cw_high) << BEAD_CW_STOP_UP
+                bits |= (y <= cw_low) << BEAD_CW_STOP_DOWN
+                bits |= (y >= ccw_high) << BEAD_CCW_STOP_UP
+                bits |= (y <= ccw_low) << BEAD_CCW_STOP_DOWN
                 return bits
         raise ValueError(f"node {self.mesh.name(node)} lies in no column segment")
 
     def record_words(self, stage, node):
+        """REC and BOX register values of each record of a node."""
         found = self.maps[stage].records.get(node, []) if node in self.stages[stage].enabled else []
-        return [grt.record_word(record) for record in found]
+        words = []
+        for record in found:
+            region = record.region
+            rec = 1 << REC_VALID
+            rec |= region.rtype << REC_TYPE
+            rec |= record.pos << REC_POS
+            rec |= record.ext_south << REC_EXT_SOUTH
+            rec |= record.ext_north << REC_EXT_NORTH
+            if record.ref_row is not None:
+                rec |= record.ref_row << REC_REF_ROW
+            box = region.x_lo << BOX_LOW_X
+            box |= region.y_lo << BOX_LOW_Y
+            box |= region.x_hi << BOX_HIGH_X
+            box |= region.y_hi << BOX_HIGH_Y
+            words += [rec, box]
+        return words
 
 
 def scenarios(mesh):
@@ -280,11 +319,11 @@ def write_tables(cols, rows, out_dir):
             for node in mesh.nodes():
                 if stage >= len(scenario.stages):
                     view_lines.append(f"{0:0{VIEW_DIGITS}x}\n")
-                    record_lines.extend(f"{0:08x}\n" for _ in range(slots))
+                    record_lines.extend(f"{0:08x}\n" for _ in range(2 * slots))
                     continue
                 view_lines.append(f"{scenario.view_word(stage, node):0{VIEW_DIGITS}x}\n")
                 words = scenario.record_words(stage, node)
-                words += [0] * (slots - len(words))
+                words += [0] * (2 * slots - len(words))
                 record_lines.extend(f"{word:08x}\n" for word in words)
     files = {
         "summary.hex": [f"{value:08x}\n" for value in (len(found), cols, rows, slots, STAGES)],
@@ -304,12 +343,12 @@ def write_tables(cols, rows, out_dir):
             f"summary.hex: scenario count, COLS, ROWS, records per node, stages per scenario.\n"
             f"names.hex: one {NAME_CHARS}-character ASCII name per scenario, right-aligned.\n"
             f"view.hex: one {VIEW_DIGITS}-digit word per scenario, stage and node, line\n"
-            f"  (scenario*{STAGES} + stage)*TILES + node: status 3:0 (node_status_t), conn 7:4,\n"
-            f"  mask 11:8, cw 13:12, ccw 15:14, limit 19:16 (bead_limit_t), perm 23:20,\n"
-            f"  nbr_left 27:24, nbr_right 31:28, M 32, m 33, retire requested for this stage's\n"
-            f"  epoch 34, harvest_i at boot 35, retire_req_i at boot 36, record count 39:37,\n"
-            f"  stage present 40.\n"
-            f"records.hex: {slots} region_rec_t words per scenario, stage and node, zero when unused.\n"
+            f"  (scenario*{STAGES} + stage)*TILES + node: the router window's STATUS in 23:0,\n"
+            f"  TURN in 39:24 and BEAD in 51:40, then M 52, m 53, retire requested for this\n"
+            f"  stage's epoch 54, harvest_i at boot 55, retire_req_i at boot 56, record count\n"
+            f"  59:57, stage present 60. A disabled node holds its STATUS fields only.\n"
+            f"records.hex: {slots} pairs of REC and BOX register values per scenario, stage and\n"
+            f"  node, in any slot order, zero when unused.\n"
             f"Generated by dv/model/gen_window_tables.py --cols {cols} --rows {rows}.\n"
         )
         for scenario in found:
