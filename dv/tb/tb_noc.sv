@@ -30,6 +30,9 @@ module tb_noc
   localparam logic [3:0] PHASE_BOOT_VALUE = 4'd0;
   localparam logic [3:0] PHASE_RESUME_VALUE = 4'd5;
   localparam logic [3:0] PHASE_RUN_VALUE = 4'd6;
+  localparam logic [3:0] PHASE_PAUSE_VALUE = 4'd7;
+  localparam logic [3:0] PHASE_DRAIN_VALUE = 4'd8;
+  localparam longint unsigned RETIRE_LIMIT = 3000;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -913,6 +916,85 @@ module tb_noc
     end
   endtask
 
+  // Retire one tile at run time while traffic among the other tiles runs
+  task automatic test_retire_runtime(int unsigned count);
+    int unsigned            retiring = $urandom_range(TILES - 1, 0);
+    longint unsigned        request_cycle = 0;
+    longint unsigned        ack_cycle = 0;
+    logic            [31:0] epoch;
+    logic            [31:0] rdata;
+    bit                     seen_pause = 0;
+    bit                     seen_drain = 0;
+    logic                   error;
+    int unsigned            waits;
+
+    // The legal sets change with the retirement
+    env.check_grants = 0;
+    $display("grant-legality monitor off: the legal sets change at the retirement");
+    $display("tile %0d retires at run time", retiring);
+    env.random_knobs(1, 1);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src;
+      int unsigned dst;
+      do src = env.pick_source(); while (src == retiring);
+      do dst = env.pick_destination(src); while (dst == retiring);
+      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+    end
+
+    // Request while the traffic runs and follow the epoch register
+    fork
+      drain("traffic across the retirement");
+      begin
+        repeat ($urandom_range(300, 50)) @(posedge clk);
+        @(negedge clk);
+        retire_req[retiring]   = 1'b1;
+        ack_expected[retiring] = 1'b1;
+        request_cycle          = env.cycle;
+        epoch                  = {28'h0, PHASE_RUN_VALUE};
+        while (!retire_ack[retiring] && env.cycle - request_cycle < 4 * RETIRE_LIMIT) begin
+          logic [3:0] last_phase = epoch[3:0];
+          apb_read(global_addr(REG_EPOCH), epoch);
+          if (epoch[3:0] != last_phase) begin
+            $display("cycle %0d: epoch phase %0d, %0d cycles after the request", env.cycle,
+                     epoch[3:0], env.cycle - request_cycle);
+          end
+          if (epoch[3:0] == PHASE_PAUSE_VALUE) seen_pause = 1'b1;
+          if (epoch[3:0] == PHASE_DRAIN_VALUE) seen_drain = 1'b1;
+        end
+        ack_cycle = env.cycle;
+        $display("cycle %0d: retire_ack of tile %0d %0d cycles after the request", env.cycle,
+                 retiring, ack_cycle - request_cycle);
+        if (!retire_ack[retiring]) env.fail("retire_ack never rose");
+        else if (ack_cycle - request_cycle > RETIRE_LIMIT) env.fail("retirement over its budget");
+        if (!seen_drain) env.fail("the epoch register never read the drain phase");
+        env.tile_disabled[retiring] = 1'b1;
+        env.route_around            = 1'b1;
+      end
+    join
+    $display("pause phase %sseen on the epoch register", seen_pause ? "" : "not ");
+
+    // Send from and to the retired tile between good packets
+    for (int unsigned index = 0; index < 4; index++) begin
+      int unsigned other;
+      do other = env.pick_source(); while (other == retiring);
+      void'(env.send_to(retiring, other, $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send_to(other, retiring, $urandom_range(PACKET_MAX_LEN, 1)));
+    end
+    env.queue_uniform(10 * TILES, 0, 1);
+    drain("traffic after the retirement");
+
+    // Read the epoch count and the retired router's status
+    apb_read(global_addr(REG_EPOCH), epoch);
+    if (epoch[3:0] != PHASE_RUN_VALUE || epoch[31:16] != 16'd1) begin
+      env.fail($sformatf("EPOCH reads 0x%08h after one retirement", epoch));
+    end
+    apb_expect(REG_DRAIN, 32'h0, "DRAIN after the retirement");
+    u_apb.read(router_addr(retiring % COLS, retiring / COLS, 10'h000), rdata, error, waits);
+    if (error || rdata[3:0] != 4'b0100) begin
+      env.fail($sformatf("retired router STATUS reads 0x%08h, pslverr %0b", rdata, error));
+    end
+  endtask
+
   initial begin
     env          = new(COLS, ROWS, FLIT_W);
     rst_n        = 1'b1;
@@ -952,6 +1034,7 @@ module tb_noc
       "flows":             test_flows();
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
+      "retire_runtime":    test_retire_runtime(30 * TILES);
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 
