@@ -19,9 +19,10 @@ SLANG_WAIVERS := -Wno-case-redundant-default
 MUTANT_UNITS := in_port route alloc xbar_out turn_ctl region epoch
 
 # Shipped builds checked by lint and synthesis lint: name and parameters
-BUILDS     := small default
+BUILDS     := small default static
 PARAMS_small   := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4
 PARAMS_default := COLS=12 ROWS=8 FLIT_W=256 FIFO_DEPTH=4
+PARAMS_static  := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4 RUNTIME_RETIRE=0
 
 include tools/tools.mk
 

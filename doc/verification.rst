@@ -77,7 +77,8 @@ seed is derived from its name, so no seed is stored.
    * - ``apb_global``, ``apb_global_wide``
      - 4x4, 5x3
      - Every global register, byte strobes, ``pslverr`` on unmapped offsets
-       and on router windows, an access during boot
+       and router addresses, every router's status and wait states, counter
+       freeze and clear, an access during boot
    * - ``harvest_source``
      - 4x4
      - A harvested corner tile refuses its own packets with
@@ -87,6 +88,11 @@ seed is derived from its name, so no seed is stored.
      - 4x4
      - A tile held out by ``retire_req_i`` through reset stays disabled and is
        acknowledged at the end of boot
+   * - ``retire_runtime``
+     - 4x4
+     - A tile retired while the others exchange traffic: the epoch phases,
+       the acknowledge within 3,000 cycles, refusals from and to the tile
+       afterwards, ``EPOCH`` and the router window
    * - ``smoke_default``, ``smoke_16x16``
      - 12x8 at 256 bits, 16x16 at 64 bits
      - Random traffic on the default and the largest mesh

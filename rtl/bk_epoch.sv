@@ -188,10 +188,16 @@ module bk_epoch
     else $error("bk_epoch: tile joined an epoch outside the pause wave");
 
   end else begin : g_boot_only
-    assign report_idle = node_idle;
-    assign retire_up   = 1'b0;
-    assign ack_cause   = status_i.retired;
-    assign retire_o    = 1'b0;
+    logic unused_request;
+    assign unused_request = retire_req_i;
+    assign report_idle    = node_idle;
+    assign retire_up      = 1'b0;
+    assign ack_cause      = status_i.retired;
+    assign retire_o       = 1'b0;
+
+    a_no_pause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !pause)
+    else $error("bk_epoch: pause without run-time retirement");
   end
 
   // Reduce own state with both children
@@ -335,8 +341,7 @@ module bk_epoch
   else $error("bk_epoch: resume in phase %0d", phase_q);
 
   a_pause_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pause |-> RUNTIME_RETIRE && phase_q == PHASE_RUN)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pause |-> phase_q == PHASE_RUN)
   else $error("bk_epoch: pause in phase %0d", phase_q);
 
   a_poll_phase :

@@ -5,10 +5,11 @@ module tb_noc
   import tb_noc_pkg::*;
   import tb_pattern_pkg::fault_pattern_t;
 #(
-  parameter int unsigned COLS       = 4,
-  parameter int unsigned ROWS       = 4,
-  parameter int unsigned FLIT_W     = 64,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 4,
+  parameter int unsigned ROWS           = 4,
+  parameter int unsigned FLIT_W         = 64,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          RUNTIME_RETIRE = 1'b1
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -90,10 +91,11 @@ module tb_noc
   end
 
   bk_noc #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .RUNTIME_RETIRE(RUNTIME_RETIRE)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -995,6 +997,37 @@ module tb_noc
     end
   endtask
 
+  // Without run-time retirement a late request changes nothing
+  task automatic test_retire_ignored(int unsigned count);
+    int unsigned        retiring = $urandom_range(TILES - 1, 0);
+    logic        [31:0] epoch;
+    $display("tile %0d requests retirement in a build without run-time retirement", retiring);
+    env.random_knobs(1, 1);
+    env.queue_uniform(count, 0, 1);
+    fork
+      drain("traffic with a late retire request");
+      begin
+        repeat ($urandom_range(300, 50)) @(posedge clk);
+        @(negedge clk);
+        retire_req[retiring] = 1'b1;
+        repeat (RETIRE_LIMIT / 8) begin
+          apb_read(global_addr(REG_EPOCH), epoch);
+          if (epoch[3:0] != PHASE_RUN_VALUE || epoch[31:16] != 0) begin
+            env.fail($sformatf("EPOCH reads 0x%08h after a late request", epoch));
+          end
+          repeat (6) @(posedge clk);
+        end
+      end
+    join
+    for (int unsigned index = 0; index < 4; index++) begin
+      void'(env.send_to(
+          retiring, env.pick_destination(retiring), $urandom_range(PACKET_MAX_LEN, 1)
+      ));
+      void'(env.send_to(env.pick_source(), retiring, $urandom_range(PACKET_MAX_LEN, 1)));
+    end
+    drain("traffic from and to the requesting tile");
+  endtask
+
   initial begin
     env          = new(COLS, ROWS, FLIT_W);
     rst_n        = 1'b1;
@@ -1020,22 +1053,24 @@ module tb_noc
     end
 
     case (test_name)
-      "all_pairs":         test_all_pairs();
-      "uniform_random":    test_uniform_random(3000);
-      "smoke":             test_uniform_random(300);
-      "refusals":          test_refusals();
-      "refusals_stall":    test_refusals_stall();
-      "tlast_mismatch":    test_tlast_mismatch();
-      "tlast_stall":       test_tlast_stall();
+      "all_pairs": test_all_pairs();
+      "uniform_random": test_uniform_random(3000);
+      "smoke": test_uniform_random(300);
+      "refusals": test_refusals();
+      "refusals_stall": test_refusals_stall();
+      "tlast_mismatch": test_tlast_mismatch();
+      "tlast_stall": test_tlast_stall();
       "reset_mid_traffic": test_reset_mid_traffic();
-      "apb_global":        test_apb_global();
-      "region_pairs":      test_region_pairs();
-      "region_random":     test_region_random(1500);
-      "flows":             test_flows();
-      "harvest_source":    test_disabled_tile(0, 40 * TILES);
-      "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
-      "retire_runtime":    test_retire_runtime(30 * TILES);
-      default:             env.fail($sformatf("unknown test %s", test_name));
+      "apb_global": test_apb_global();
+      "region_pairs": test_region_pairs();
+      "region_random": test_region_random(1500);
+      "flows": test_flows();
+      "harvest_source": test_disabled_tile(0, 40 * TILES);
+      "retire_at_boot": test_disabled_tile(1, 40 * TILES);
+      "retire_runtime":
+      if (RUNTIME_RETIRE) test_retire_runtime(30 * TILES);
+      else test_retire_ignored(30 * TILES);
+      default: env.fail($sformatf("unknown test %s", test_name));
     endcase
 
     if (env.outstanding() != 0) begin
