@@ -19,6 +19,7 @@ module tb_apb
 );
 
   localparam int unsigned MAX_WAIT = 1000;
+  localparam logic [1:0] APB_SEL_ROUTER = 2'b01;
 
   int unsigned accesses;
   bit          busy;
@@ -87,6 +88,24 @@ module tb_apb
                        output int unsigned waits);
     logic [APB_DATA_W-1:0] unused;
     access (1'b1, addr, wdata, strb, unused, error, waits);
+  endtask
+
+  // Address a register of a router window
+  function automatic logic [APB_ADDR_W-1:0] router_addr(int unsigned x, int unsigned y,
+                                                        logic [9:0] offset);
+    return {APB_SEL_ROUTER, 4'(y), 4'(x), offset};
+  endfunction
+
+  task automatic read_router(input int unsigned x, input int unsigned y, input logic [9:0] offset,
+                             output logic [APB_DATA_W-1:0] rdata, output logic error,
+                             output int unsigned waits);
+    read(router_addr(x, y, offset), rdata, error, waits);
+  endtask
+
+  task automatic write_router(input int unsigned x, input int unsigned y, input logic [9:0] offset,
+                              input logic [APB_DATA_W-1:0] wdata, output logic error,
+                              output int unsigned waits);
+    write(router_addr(x, y, offset), wdata, 4'hF, error, waits);
   endtask
 
   // Check the slave side

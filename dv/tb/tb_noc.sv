@@ -5,10 +5,11 @@ module tb_noc
   import tb_noc_pkg::*;
   import tb_pattern_pkg::fault_pattern_t;
 #(
-  parameter int unsigned COLS       = 4,
-  parameter int unsigned ROWS       = 4,
-  parameter int unsigned FLIT_W     = 64,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned COLS           = 4,
+  parameter int unsigned ROWS           = 4,
+  parameter int unsigned FLIT_W         = 64,
+  parameter int unsigned FIFO_DEPTH     = 4,
+  parameter bit          RUNTIME_RETIRE = 1'b1
 );
 
   localparam int unsigned TILES = COLS * ROWS;
@@ -86,10 +87,11 @@ module tb_noc
   end
 
   bk_noc #(
-    .COLS      (COLS),
-    .ROWS      (ROWS),
-    .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .COLS          (COLS),
+    .ROWS          (ROWS),
+    .FLIT_W        (FLIT_W),
+    .FIFO_DEPTH    (FIFO_DEPTH),
+    .RUNTIME_RETIRE(RUNTIME_RETIRE)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -137,6 +139,8 @@ module tb_noc
       .err_valid_i (err_valid[tile]),
       .err_ready_o (err_ready[tile]),
       .err_data_i  (err_data[tile]),
+      .retire_req_i(retire_req[tile]),
+      .retire_ack_i(retire_ack[tile]),
       .busy_o      (source_busy[tile])
     );
   end
@@ -860,6 +864,1006 @@ module tb_noc
     end
   endtask
 
+  // Retirement scenarios of the window tables
+  localparam int unsigned STAGES = 3;
+  localparam int unsigned MAX_SCENARIOS = 16;
+  localparam int unsigned SCENARIO_NAME_CHARS = 32;
+  localparam int unsigned RECORD_WORDS = 2 * REGION_RECORDS;
+  localparam int unsigned RETIRE_TARGET = 3000;
+  localparam longint unsigned EPOCH_LIMIT = 2 * BOOT_LIMIT + RETIRE_TARGET;
+  localparam logic [3:0] PHASE_FORM_VALUE = 4'd1;
+  localparam logic [3:0] PHASE_EXTEND_VALUE = 4'd3;
+  localparam logic [3:0] PHASE_MAP_VALUE = 4'd4;
+  localparam logic [3:0] PHASE_PAUSE_VALUE = 4'd7;
+  localparam logic [3:0] PHASE_DRAIN_VALUE = 4'd8;
+  localparam logic [11:0] REG_DRAIN = 12'h014;
+
+  // Fields of a view.hex word
+  localparam int unsigned VIEW_STATUS = 0;
+  localparam int unsigned VIEW_TURN = 24;
+  localparam int unsigned VIEW_BEAD = 40;
+  localparam int unsigned VIEW_RETIRE_NOW = 54;
+  localparam int unsigned VIEW_HARVEST_BOOT = 55;
+  localparam int unsigned VIEW_RETIRE_BOOT = 56;
+  localparam int unsigned VIEW_STAGE_VALID = 60;
+
+  // Router window registers
+  localparam logic [9:0] WIN_STATUS = 10'h000;
+  localparam logic [9:0] WIN_TURN = 10'h004;
+  localparam logic [9:0] WIN_BEAD = 10'h008;
+  localparam logic [9:0] WIN_REC0 = 10'h010;
+  localparam logic [9:0] WIN_CTRL = 10'h040;
+  localparam logic [9:0] WIN_FLITS = 10'h080;
+  localparam logic [9:0] WIN_INJECTED = 10'h094;
+  localparam logic [9:0] WIN_EJECTED = 10'h098;
+  localparam logic [9:0] WIN_REFUSED = 10'h09C;
+  localparam logic [9:0] WIN_MISMATCH = 10'h0A0;
+  localparam logic [9:0] WIN_BEAD_MOVES = 10'h0A4;
+  localparam int unsigned COUNTERS = 10;
+  localparam logic [31:0] STATUS_FLAGS = 32'h0000_000F;
+  localparam logic [31:0] STATUS_COORD = 32'h00FF_0000;
+  localparam logic [31:0] CTRL_CLEAR = 32'h1;
+  localparam logic [31:0] CTRL_FREEZE = 32'h2;
+
+  string scenario_name;
+  int scenario_index;
+  logic [63:0] view_mem[MAX_SCENARIOS*STAGES*TILES];
+  logic [31:0] window_records[MAX_SCENARIOS*STAGES*TILES*RECORD_WORDS];
+  logic [31:0] window_summary[5];
+  logic [8*SCENARIO_NAME_CHARS-1:0] window_names[MAX_SCENARIOS];
+
+  // Follow retirement timing and the traffic offered meanwhile
+  longint unsigned request_cycle;
+  longint unsigned reopen_cycle;
+  longint unsigned ack_cycle[TILES];
+  bit watch_reopen;
+  bit offering;
+  int unsigned offer_permille;
+  int unsigned offer_len;
+  int unsigned offer_long_pct;
+  logic [TILES-1:0] ack_before;
+
+  // Count flits per router output and ejected packets for the counter registers
+  int unsigned link_count[TILES][NUM_DIRS];
+  int unsigned ejected_at[TILES];
+  int unsigned eject_flits_at[TILES];
+
+  function automatic logic [63:0] view(int unsigned stage, int unsigned tile);
+    return view_mem[(scenario_index*STAGES+stage)*TILES+tile];
+  endfunction
+
+  function automatic bit stage_enabled(int unsigned stage, int unsigned tile);
+    return view(stage, tile) [VIEW_STATUS];
+  endfunction
+
+  // Read the scenario's expected windows and hold its boot faults through reset
+  task automatic load_scenario();
+    string folder;
+    if (!$value$plusargs("WINDOWS=%s", folder)) begin
+      env.fail($sformatf("scenario %s needs the window tables (+WINDOWS)", scenario_name));
+      return;
+    end
+    foreach (window_summary[index]) window_summary[index] = '1;
+    $readmemh({folder, "/summary.hex"}, window_summary);
+    if (window_summary[1] != COLS || window_summary[2] != ROWS || window_summary[4] != STAGES ||
+        window_summary[3] != REGION_RECORDS || window_summary[0] > MAX_SCENARIOS) begin
+      env.fail($sformatf("window tables in %s do not fit the %0dx%0d mesh", folder, COLS, ROWS));
+      return;
+    end
+    $readmemh({folder, "/names.hex"}, window_names, 0, window_summary[0] - 1);
+    scenario_index = -1;
+    for (int unsigned index = 0; index < window_summary[0]; index++) begin
+      if (tb_pattern_pkg::name_of(window_names[index]) == scenario_name) scenario_index = index;
+    end
+    if (scenario_index < 0) begin
+      env.fail($sformatf("no scenario %s in %s/names.hex", scenario_name, folder));
+      return;
+    end
+    foreach (view_mem[index]) view_mem[index] = '1;
+    $readmemh({folder, "/view.hex"}, view_mem, 0, window_summary[0] * STAGES * TILES - 1);
+    $readmemh({folder, "/records.hex"}, window_records, 0,
+                window_summary[0] * STAGES * TILES * RECORD_WORDS - 1);
+
+    // Take the boot faults, unless a pattern gave them already
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      logic [63:0] word = view(0, tile);
+      if (word[VIEW_STAGE_VALID] !== 1'b1) begin
+        env.fail($sformatf("scenario %s has no boot entry for tile %0d", scenario_name, tile));
+        return;
+      end
+      if (pattern_name != "" && env.tile_disabled[tile] != !word[VIEW_STATUS]) begin
+        env.fail(
+            $sformatf(
+            "pattern %s and scenario %s disagree on tile %0d", pattern_name, scenario_name, tile));
+      end
+      harvest[tile]           = word[VIEW_HARVEST_BOOT];
+      retire_req[tile]        = word[VIEW_RETIRE_BOOT];
+      ack_expected[tile]      = word[VIEW_RETIRE_BOOT];
+      env.tile_disabled[tile] = !word[VIEW_STATUS];
+    end
+    if (env.enabled_tiles() != TILES) begin
+      env.route_around = 1'b1;
+      if (pattern_name == "") begin
+        env.check_grants = 1'b0;
+        $display("grant-legality monitor off: no legal-set table for the boot faults of %s",
+                 scenario_name);
+      end
+    end
+    $display("scenario %s: %0d of %0d tiles enabled at boot", scenario_name, env.enabled_tiles(),
+             TILES);
+  endtask
+
+  // Time each acknowledge and the first beat taken after an epoch
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned tile = 0; tile < TILES; tile++) ack_cycle[tile] = 0;
+    end else begin
+      for (int unsigned tile = 0; tile < TILES; tile++) begin
+        if (retire_ack[tile] && ack_cycle[tile] == 0) ack_cycle[tile] = env.cycle;
+      end
+      if (watch_reopen && (inj_tvalid & inj_tready) != '0) begin
+        reopen_cycle = env.cycle;
+        watch_reopen = 1'b0;
+      end
+    end
+  end
+
+  // Offer uniform random traffic from every enabled tile at a rate per mille of packets
+  always @(posedge clk) begin
+    if (rst_n && offering) begin
+      for (int unsigned tile = 0; tile < TILES; tile++) begin
+        int unsigned len;
+        int unsigned dst;
+        if (env.tile_disabled[tile] || $urandom_range(999, 0) >= offer_permille) continue;
+        len = (offer_len != 0) ? offer_len : $urandom_range(PACKET_MAX_LEN, 1);
+        dst = $urandom_range(TILES - 1, 0);
+        if (env.chance(offer_long_pct)) begin
+          void'(env.send(tile, dst % COLS, dst / COLS, len,
+                         $urandom_range(3 * PACKET_MAX_LEN, len + 1)));
+        end else begin
+          void'(env.send_to(tile, dst, len));
+        end
+      end
+    end
+  end
+
+  // Count the flits leaving every router output and the outcome of every packet
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned tile = 0; tile < TILES; tile++) begin
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) link_count[tile][dir] = 0;
+        ejected_at[tile]     = 0;
+        eject_flits_at[tile] = 0;
+      end
+    end else begin
+      for (int unsigned tile = 0; tile < TILES; tile++) begin
+        for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
+          if (dut.link_out_ctl[tile][dir].valid) link_count[tile][dir]++;
+        end
+        if (ej_tvalid[tile] && ej_tready[tile]) begin
+          eject_flits_at[tile]++;
+          if (ej_tlast[tile]) ejected_at[tile]++;
+        end
+      end
+    end
+  end
+
+  // Raise the requests of one stage and leave open the packets of every tile it disables
+  task automatic begin_epoch(int unsigned stage);
+    logic [TILES-1:0] requests = '0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (!stage_enabled(stage, tile) && !env.tile_disabled[tile]) env.tile_changing[tile] = 1'b1;
+      requests[tile] = view(stage, tile) [VIEW_RETIRE_NOW];
+    end
+    env.open_held_heads();
+    request_cycle = env.cycle;
+    retire_req |= requests;
+    ack_expected |= requests;
+    $display("cycle %0d: retire requests 0x%0h raised, %0d packets outstanding, %0d queued",
+             env.cycle, requests, env.outstanding(), env.queued_packets());
+  endtask
+
+  // Take the stage's disabled set once its acknowledges are high
+  task automatic end_epoch(int unsigned stage);
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      env.tile_disabled[tile] = !stage_enabled(stage, tile);
+      if (env.tile_disabled[tile]) env.tile_changing[tile] = 1'b0;
+    end
+    env.route_around = 1'b1;
+    if (env.check_grants) begin
+      env.check_grants = 1'b0;
+      $display("grant-legality monitor off: its legal sets are those of the boot regions");
+    end
+    $display("cycle %0d: stage %0d in force, %0d of %0d tiles enabled", env.cycle, stage,
+             env.enabled_tiles(), TILES);
+  endtask
+
+  function automatic logic [TILES-1:0] stage_requests(int unsigned stage);
+    logic [TILES-1:0] requests = '0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      requests[tile] = view(stage, tile) [VIEW_RETIRE_NOW];
+    end
+    return requests;
+  endfunction
+
+  // Poll the epoch register until every acknowledge of a stage is high, checking the phase
+  // order, and return the cycles from the request
+  task automatic follow_epoch(int unsigned stage, output longint unsigned cycles, output bit done);
+    logic        [TILES-1:0] requests = stage_requests(stage);
+    logic        [     31:0] epoch;
+    logic        [      3:0] last = PHASE_RUN_VALUE;
+    string                   trace = "";
+    int unsigned             rank = 0;
+    int unsigned             ranks                            [16];
+    foreach (ranks[index]) ranks[index] = 99;
+    ranks[PHASE_RUN_VALUE]    = 0;
+    ranks[PHASE_PAUSE_VALUE]  = 1;
+    ranks[PHASE_DRAIN_VALUE]  = 2;
+    ranks[PHASE_FORM_VALUE]   = 3;
+    ranks[2]                  = 4;
+    ranks[PHASE_EXTEND_VALUE] = 5;
+    ranks[PHASE_MAP_VALUE]    = 6;
+    ranks[PHASE_RESUME_VALUE] = 7;
+    cycles                    = 0;
+    while ((retire_ack & requests) != requests) begin
+      apb_read(global_addr(REG_EPOCH), epoch);
+      if (epoch[3:0] != last) begin
+        trace = {trace, $sformatf(" %0d@%0d", epoch[3:0], env.cycle - request_cycle)};
+        last  = epoch[3:0];
+
+        // Allow the run phase only before the epoch starts and after it ends
+        if (ranks[epoch[3:0]] == 99) env.fail($sformatf("EPOCH reads phase %0d", epoch[3:0]));
+        else if (ranks[epoch[3:0]] == 0 && rank != 0) rank = 8;
+        else if (ranks[epoch[3:0]] < rank) begin
+          env.fail($sformatf("EPOCH phase %0d after phase rank %0d", epoch[3:0], rank));
+        end else rank = ranks[epoch[3:0]];
+        if (rank >= ranks[PHASE_FORM_VALUE] && rank < 8 && reopen_cycle == 0) watch_reopen = 1;
+      end
+      if (epoch[8]) env.fail("EPOCH TIMEOUT set during a retirement");
+      if (env.cycle - request_cycle > EPOCH_LIMIT) begin
+        env.fail($sformatf(
+                 "retire_ack 0x%0h %0d cycles after the request, expected 0x%0h",
+                 retire_ack,
+                 EPOCH_LIMIT,
+                 requests
+                 ));
+        env.report_outstanding();
+        offering = 1'b0;
+        return;
+      end
+    end
+    done = 1'b1;
+    foreach (requests[tile]) begin
+      if (requests[tile] && ack_cycle[tile] - request_cycle > cycles) begin
+        cycles = ack_cycle[tile] - request_cycle;
+      end
+    end
+    $display("cycle %0d: stage %0d acknowledged %0d cycles after the request, phases%s", env.cycle,
+             stage, cycles, trace);
+  endtask
+
+  // Send from and to every tile that a stage disabled and expect each refusal
+  task automatic check_refusals(int unsigned stage);
+    int unsigned refused_before = env.refused_count;
+    int unsigned expected = 0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      int unsigned src;
+      if (stage_enabled(stage, tile)) continue;
+      void'(env.send_to(tile, env.pick_source(), $urandom_range(PACKET_MAX_LEN, 1)));
+      src = env.pick_source();
+      void'(env.send_to(src, tile, $urandom_range(PACKET_MAX_LEN, 1)));
+      expected += 2;
+    end
+    drain("packets from and to the disabled tiles");
+    if (env.refused_count - refused_before != expected) begin
+      env.fail($sformatf(
+               "%0d packets refused, expected %0d", env.refused_count - refused_before, expected));
+    end
+  endtask
+
+  // Check the epoch count and that the block runs
+  task automatic check_epoch_count(int unsigned count);
+    logic [31:0] epoch;
+    apb_read(global_addr(REG_EPOCH), epoch);
+    if (epoch[3:0] != PHASE_RUN_VALUE || epoch[8] || epoch[31:16] != count) begin
+      env.fail($sformatf(
+               "EPOCH reads 0x%08h, expected run, no time-out and %0d epochs", epoch, count));
+    end
+  endtask
+
+  // Read one router register, expecting it to complete without error in the stated time
+  task automatic read_window(int unsigned tile, logic [9:0] offset, output logic [31:0] rdata,
+                             input bit expect_error = 0, input int unsigned wait_limit = 0);
+    logic        error;
+    int unsigned waits;
+    int unsigned x = tile % COLS;
+    int unsigned y = tile / COLS;
+    int unsigned limit = (wait_limit != 0) ? wait_limit : 2 * (x + y) + 4;
+    u_apb.read_router(x, y, offset, rdata, error, waits);
+    if (error != expect_error) begin
+      env.fail($sformatf(
+               "router (%0d,%0d) offset 0x%03h: pslverr %0b, expected %0b",
+               x,
+               y,
+               offset,
+               error,
+               expect_error
+               ));
+    end
+    if (waits > limit) begin
+      env.fail($sformatf(
+               "router (%0d,%0d) offset 0x%03h took %0d wait states, at most %0d",
+               x,
+               y,
+               offset,
+               waits,
+               limit
+               ));
+    end
+  endtask
+
+  task automatic write_window(int unsigned tile, logic [9:0] offset, logic [31:0] wdata,
+                              input bit expect_error = 0);
+    logic        error;
+    int unsigned waits;
+    int unsigned x = tile % COLS;
+    int unsigned y = tile / COLS;
+    u_apb.write_router(x, y, offset, wdata, error, waits);
+    if (error != expect_error) begin
+      env.fail($sformatf(
+               "router (%0d,%0d) write of 0x%03h: pslverr %0b, expected %0b",
+               x,
+               y,
+               offset,
+               error,
+               expect_error
+               ));
+    end
+    if (waits > 2 * (x + y) + 4) begin
+      env.fail($sformatf(
+               "router (%0d,%0d) write of 0x%03h took %0d wait states", x, y, offset, waits));
+    end
+  endtask
+
+  // Compare every region register of the router windows with the model at one stage
+  task automatic check_windows(int unsigned stage);
+    int unsigned mismatches = 0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      logic [63:0] word = view(stage, tile);
+      logic [31:0] value;
+      logic [31:0] status = 32'(word[VIEW_STATUS+:24]);
+      logic [31:0] got                                 [  RECORD_WORDS];
+      logic [31:0] want                                [  RECORD_WORDS];
+      bit          used                                [REGION_RECORDS];
+
+      // Compare the status, and for an enabled router the turn and bead registers
+      read_window(tile, WIN_STATUS, value);
+      if (!status[0]) begin
+        value &= STATUS_FLAGS | STATUS_COORD;
+        status &= STATUS_FLAGS | STATUS_COORD;
+      end
+      if (value !== status) begin
+        mismatches++;
+        env.fail($sformatf(
+                 "stage %0d router %0d STATUS 0x%08h, model 0x%08h", stage, tile, value, status));
+      end
+      if (!status[0]) continue;
+      read_window(tile, WIN_TURN, value);
+      if (value !== 32'(word[VIEW_TURN+:16])) begin
+        mismatches++;
+        env.fail($sformatf(
+                 "stage %0d router %0d TURN 0x%08h, model 0x%04h",
+                 stage,
+                 tile,
+                 value,
+                 word[VIEW_TURN+:16]
+                 ));
+      end
+      read_window(tile, WIN_BEAD, value);
+      if (value !== 32'(word[VIEW_BEAD+:12])) begin
+        mismatches++;
+        env.fail($sformatf(
+                 "stage %0d router %0d BEAD 0x%08h, model 0x%03h",
+                 stage,
+                 tile,
+                 value,
+                 word[VIEW_BEAD+:12]
+                 ));
+      end
+
+      // Compare the records in any slot order
+      for (int unsigned index = 0; index < RECORD_WORDS; index++) begin
+        read_window(tile, WIN_REC0 + 10'(4 * index), got[index]);
+        want[index] = window_records[((scenario_index*STAGES+stage)*TILES+tile)*RECORD_WORDS+index];
+      end
+      foreach (used[slot]) used[slot] = 0;
+      for (int unsigned slot = 0; slot < REGION_RECORDS; slot++) begin
+        bit found = 0;
+        for (int unsigned other = 0; other < REGION_RECORDS && !found; other++) begin
+          if (!used[other] && got[2*other] === want[2*slot] &&
+              (!want[2*slot][31] || got[2*other+1] === want[2*slot+1])) begin
+            used[other] = 1;
+            found       = 1;
+          end
+        end
+        if (!found) begin
+          mismatches++;
+          env.fail($sformatf(
+                   "stage %0d router %0d lacks record 0x%08h box 0x%08h: reads %p",
+                   stage,
+                   tile,
+                   want[2*slot],
+                   want[2*slot+1],
+                   got
+                   ));
+        end
+      end
+    end
+    $display("cycle %0d: router windows of stage %0d compared, %0d mismatches", env.cycle, stage,
+             mismatches);
+  endtask
+
+  // Retire under uniform random load on the scenario's single stage and time it
+  task automatic test_retire_load(int unsigned len);
+    bit              done;
+    longint unsigned ack_cycles;
+    longint unsigned reopen;
+    int unsigned     warm = 1500;
+    offer_len      = len;
+    offer_permille = 400 / len;
+    offer_long_pct = (len == PACKET_MAX_LEN) ? 2 : 0;
+    env.random_knobs(0, 0);
+    $display("offered load %0.3f flits per tile per cycle, %0d-flit packets",
+             real'(offer_permille) * len / 1000.0, len);
+    offering = 1'b1;
+    repeat (warm) @(posedge clk);
+
+    begin_epoch(1);
+    follow_epoch(1, ack_cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    reopen = (reopen_cycle != 0) ? reopen_cycle - request_cycle : 0;
+    $display(
+        "retirement: %0d cycles from the request to the first beat injected again, %0d to retire_ack, target %0d",
+        reopen, ack_cycles, RETIRE_TARGET);
+    if (reopen_cycle == 0) env.fail("no beat injected after the epoch");
+    else if (reopen > RETIRE_TARGET) begin
+      env.fail($sformatf("retirement took %0d cycles, target %0d", reopen, RETIRE_TARGET));
+    end
+
+    repeat (500) @(posedge clk);
+    offering = 1'b0;
+    drain("backlog after the retirement");
+    $display("packets left open by the epoch: %0d, delivered %0d, refused %0d", env.open_count,
+             env.open_delivered, env.open_refused);
+    check_epoch_count(1);
+    check_refusals(1);
+  endtask
+
+  // Retire in light traffic and compare the windows before and after
+  task automatic test_retire_windows(bit moves_reference);
+    bit              done;
+    longint unsigned cycles;
+    offer_len      = 0;
+    offer_permille = 20;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    check_windows(0);
+    offering = 1'b1;
+    repeat (500) @(posedge clk);
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    repeat (300) @(posedge clk);
+    offering = 1'b0;
+    drain("traffic across the retirement");
+    check_epoch_count(1);
+    check_windows(1);
+    check_refusals(1);
+
+    // Send around the new regions
+    env.random_knobs(1, 1);
+    env.queue_uniform(20 * TILES, 3, 1);
+    drain("traffic around the new regions");
+  endtask
+
+  // Raise a second request after the first epoch has passed its pause
+  task automatic test_retire_mid_epoch();
+    bit                          done;
+    logic            [     31:0] epoch;
+    longint unsigned             cycles;
+    longint unsigned             first_request;
+    logic            [TILES-1:0] second = stage_requests(2);
+    offer_len      = 0;
+    offer_permille = 20;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    offering = 1'b1;
+    repeat (300) @(posedge clk);
+    begin_epoch(1);
+    first_request = request_cycle;
+
+    // Wait for the drain, then for the pause command to have reached the far corner
+    do begin
+      apb_read(global_addr(REG_EPOCH), epoch);
+      if (env.cycle - request_cycle > EPOCH_LIMIT) begin
+        env.fail("the epoch never reached the drain phase");
+        offering = 1'b0;
+        return;
+      end
+    end while (epoch[3:0] == PHASE_RUN_VALUE || epoch[3:0] == PHASE_PAUSE_VALUE);
+    repeat (2 * TREE_DEPTH + 4) @(posedge clk);
+    $display("cycle %0d: second request in phase %0d", env.cycle, epoch[3:0]);
+    begin_epoch(2);
+    request_cycle = first_request;
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    if ((retire_ack & second) != '0) begin
+      env.fail("the request raised during an epoch was acknowledged by that epoch");
+    end
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (stage_enabled(1, tile) || env.tile_disabled[tile]) continue;
+      env.tile_disabled[tile] = 1'b1;
+      env.tile_changing[tile] = 1'b0;
+    end
+    follow_epoch(2, cycles, done);
+    if (!done) return;
+    end_epoch(2);
+    repeat (200) @(posedge clk);
+    offering = 1'b0;
+    drain("traffic across two epochs");
+    check_epoch_count(2);
+    check_windows(2);
+    check_refusals(2);
+  endtask
+
+  // Retire next to a partition of boot, which must not reverse
+  task automatic test_retire_partition();
+    bit              done;
+    longint unsigned cycles;
+    int unsigned     delivered = 0;
+    int unsigned     refused = 0;
+    int unsigned     delivered_before;
+    int unsigned     refused_before;
+    offer_len      = 0;
+    offer_permille = 15;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    check_windows(0);
+    offering = 1'b1;
+    repeat (500) @(posedge clk);
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    offering = 1'b0;
+    drain("traffic across the retirement");
+    check_epoch_count(1);
+    check_windows(1);
+
+    // Send every pair once: the sacrificed columns stay refused, the far side is served
+    delivered_before = env.delivered_count;
+    refused_before   = env.refused_count;
+    for (int unsigned src = 0; src < TILES; src++) begin
+      for (int unsigned dst = 0; dst < TILES; dst++) begin
+        void'(env.send_to(src, dst, 4));
+        if (env.tile_disabled[src] || env.tile_disabled[dst]) refused++;
+        else delivered++;
+      end
+    end
+    env.shuffle_sources();
+    drain("every pair after the retirement");
+    if (env.delivered_count - delivered_before != delivered ||
+        env.refused_count - refused_before != refused) begin
+      env.fail($sformatf(
+               "%0d delivered and %0d refused, expected %0d and %0d",
+               env.delivered_count - delivered_before,
+               env.refused_count - refused_before,
+               delivered,
+               refused
+               ));
+    end
+  endtask
+
+  // Retire while a harvested tile never ends its packet and one error channel stays full
+  task automatic test_retire_stuck();
+    bit              done;
+    longint unsigned cycles;
+    int unsigned     stuck = -1;
+    int unsigned     blocked = 6 * COLS + 1;
+    head_t           head;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (harvest[tile]) stuck = tile;
+    end
+    if (stuck >= TILES) begin
+      env.fail("the scenario has no harvested tile to hold stuck");
+      return;
+    end
+    head                  = '0;
+    head.len              = LEN_W'(4);
+    head.dst              = env.coord_of(0);
+    env.stuck_head[stuck] = head;
+    env.stuck_open[stuck] = 1'b1;
+    $display("cycle %0d: tile %0d offers one packet without tlast, tile %0d never takes errors",
+             env.cycle, stuck, blocked);
+
+    // Fill one error channel and leave the tile part way into a long packet
+    env.random_knobs(0, 1);
+    env.err_ready_pct[blocked] = 0;
+    env.gap_pct[blocked]       = 0;
+    void'(env.send(blocked, 15, 0, 4));
+    void'(env.send(blocked, 0, 15, 4));
+    void'(env.send_to(blocked, TILES - 1, PACKET_MAX_LEN));
+    offer_len      = 0;
+    offer_permille = 20;
+    offer_long_pct = 0;
+    offering       = 1'b1;
+    repeat (400) @(posedge clk);
+    if (!err_valid[blocked]) env.fail($sformatf("tile %0d has no error response waiting", blocked));
+
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    if (cycles > RETIRE_TARGET) begin
+      env.fail($sformatf("retirement took %0d cycles beside a stuck tile", cycles));
+    end
+    offering                   = 1'b0;
+    env.err_ready_pct[blocked] = 100;
+    drain("traffic after the retirement");
+    check_epoch_count(1);
+    check_refusals(1);
+  endtask
+
+  // Retire at run time, then reset the block alone with the request held
+  task automatic test_retire_reset();
+    bit              done;
+    longint unsigned cycles;
+    offer_len      = 0;
+    offer_permille = 20;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    offering = 1'b1;
+    repeat (300) @(posedge clk);
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    repeat (400) @(posedge clk);
+
+    // Reset in traffic, the tile models with it, the request held
+    offering = 1'b0;
+    $display("cycle %0d: reset with retire_req 0x%0h held and %0d packets outstanding", env.cycle,
+             retire_req, env.outstanding());
+    assert_reset($urandom_range(6, 1));
+    release_reset();
+    wait_boot();
+    check_epoch_count(0);
+    check_windows(1);
+    env.random_knobs(1, 1);
+    offering = 1'b1;
+    repeat (1500) @(posedge clk);
+    offering = 1'b0;
+    drain("traffic after the reset");
+    check_epoch_count(0);
+    check_refusals(1);
+  endtask
+
+  // Raise a request after boot in a build without run-time retirement
+  task automatic test_retire_off();
+    int unsigned tile = COLS + 1;
+    if (RUNTIME_RETIRE) env.fail("retire_off needs RUNTIME_RETIRE=0");
+    $display("cycle %0d: retire_req of tile %0d raised after boot", env.cycle, tile);
+    retire_req[tile] = 1'b1;
+    env.random_knobs(1, 1);
+    for (int unsigned round = 0; round < 6; round++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        void'(env.send_to(tile, env.pick_destination(tile), $urandom_range(PACKET_MAX_LEN, 1)));
+        void'(env.send_to(env.pick_source(), tile, $urandom_range(PACKET_MAX_LEN, 1)));
+      end
+      env.queue_uniform(4 * TILES, 0, 1);
+      drain("traffic with a request held");
+      check_epoch_count(0);
+      if (retire_ack[tile]) env.fail($sformatf("tile %0d acknowledged", tile));
+    end
+    if (env.refused_count != 0) env.fail($sformatf("%0d packets refused", env.refused_count));
+  endtask
+
+  // Reset the block in the middle of an epoch with the request held
+  task automatic test_reset_mid_epoch();
+    logic        [31:0] epoch;
+    int unsigned        skip = $urandom_range(3, 0);
+    offer_len      = 0;
+    offer_permille = 30;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    offering = 1'b1;
+    repeat (300) @(posedge clk);
+    begin_epoch(1);
+    do begin
+      apb_read(global_addr(REG_EPOCH), epoch);
+      if (env.cycle - request_cycle > EPOCH_LIMIT) begin
+        env.fail("the epoch never left the run phase");
+        offering = 1'b0;
+        return;
+      end
+    end while (epoch[3:0] == PHASE_RUN_VALUE || (skip != 0 && epoch[3:0] == PHASE_PAUSE_VALUE) ||
+               (skip > 1 && epoch[3:0] == PHASE_DRAIN_VALUE));
+    offering = 1'b0;
+    $display("cycle %0d: reset in phase %0d with retire_req 0x%0h held", env.cycle, epoch[3:0],
+             retire_req);
+    assert_reset($urandom_range(6, 1));
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      env.tile_disabled[tile] = !stage_enabled(1, tile);
+      env.tile_changing[tile] = 1'b0;
+    end
+    env.route_around = 1'b1;
+    env.check_grants = 1'b0;
+    release_reset();
+    wait_boot();
+    check_epoch_count(0);
+    check_windows(1);
+    env.random_knobs(1, 1);
+    env.queue_uniform(20 * TILES, 3, 1);
+    drain("traffic after the reset");
+    check_refusals(1);
+  endtask
+
+  // Hold a head behind a full error channel while its destination retires
+  task automatic test_retire_err_stall();
+    bit              done;
+    longint unsigned cycles;
+    int unsigned     blocked = 0;
+    int unsigned     retiring = 0;
+    int unsigned     held;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (!stage_enabled(1, tile)) retiring = tile;
+    end
+    env.random_knobs(0, 0);
+    env.err_ready_pct[blocked] = 0;
+    void'(env.send(blocked, 15, 0, 2));
+    void'(env.send(blocked, 0, 15, 2));
+    held = env.send_to(blocked, retiring, 4);
+    repeat (200) @(posedge clk);
+    if (env.delivered.exists(held)) begin
+      env.fail($sformatf(
+               "packet %0d behind the full error channel was delivered before the epoch", held));
+    end
+    $display("cycle %0d: tile %0d stalled with %0d packets taken, packet %0d to tile %0d behind",
+             env.cycle, blocked, env.refused_count + env.accepted_count, held, retiring);
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    repeat (100) @(posedge clk);
+    env.err_ready_pct[blocked] = 100;
+    drain("responses after the retirement");
+    if (env.delivered.exists(held)) begin
+      env.fail($sformatf(
+               "packet %0d held before the epoch was delivered to retired tile %0d", held, retiring
+               ));
+    end
+    check_epoch_count(1);
+    check_refusals(1);
+  endtask
+
+  // Read every router window after boot and after a retirement, with bad addresses between
+  task automatic test_apb_windows();
+    bit                     done;
+    longint unsigned        cycles;
+    logic            [31:0] value;
+    logic            [31:0] original;
+    logic            [ 9:0] unmapped [6] = '{10'h00C, 10'h020, 10'h03C, 10'h044, 10'h0A8, 10'h3FC};
+    check_windows(0);
+
+    // Address offsets outside the table and routers outside the mesh
+    for (int unsigned index = 0; index < 12; index++) begin
+      int unsigned tile = $urandom_range(TILES - 1, 0);
+      logic        error;
+      int unsigned waits;
+      read_window(tile, unmapped[index%6], value, 1);
+      write_window(tile, unmapped[index%6], $urandom, 1);
+      u_apb.read_router($urandom_range(15, COLS), $urandom_range(ROWS - 1, 0), WIN_STATUS, value,
+                        error, waits);
+      if (!error) env.fail("a router column outside the mesh answered");
+      u_apb.read_router($urandom_range(COLS - 1, 0), $urandom_range(15, ROWS), WIN_STATUS, value,
+                        error, waits);
+      if (!error) env.fail("a router row outside the mesh answered");
+    end
+
+    // Write the read-only registers
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      read_window(tile, WIN_TURN, original);
+      write_window(tile, WIN_TURN, ~original);
+      write_window(tile, WIN_STATUS, $urandom);
+      read_window(tile, WIN_TURN, value);
+      if (value !== original) env.fail($sformatf("router %0d TURN changed by a write", tile));
+    end
+    check_windows(0);
+
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    check_epoch_count(1);
+    check_windows(1);
+  endtask
+
+  // Access the windows in the first cycle after reset, during boot and during an epoch
+  task automatic test_apb_epoch_access();
+    logic            [31:0] value;
+    logic            [31:0] epoch;
+    logic            [31:0] drain_reg;
+    longint unsigned        cycles;
+    int unsigned            map_wait = MAP_WORDS * (2 * TREE_DEPTH + 3) + 2 * TREE_DEPTH + 8;
+    int unsigned            phases_seen = 0;
+    logic                   error;
+    int unsigned            waits;
+
+    // Reset again and read a far router window in the first cycle after it
+    assert_reset(3);
+    release_reset();
+    u_apb.read_router(COLS - 1, ROWS - 1, WIN_STATUS, value, error, waits);
+    $display("cycle %0d: router window read in the first cycle after reset: 0x%08h, %0d waits",
+             env.cycle, value, waits);
+    if (error) env.fail("the first access after reset ended with pslverr");
+
+    // Read windows throughout boot
+    do begin
+      int unsigned tile = $urandom_range(TILES - 1, 0);
+      read_window(tile, WIN_STATUS, value, 0, map_wait + 2 * (tile % COLS + tile / COLS) + 4);
+      apb_read(global_addr(REG_EPOCH), epoch);
+    end while (epoch[3:0] != PHASE_RUN_VALUE && env.cycle - release_cycle < 2 * BOOT_LIMIT);
+    repeat (COLS + ROWS) @(posedge clk);
+    check_windows(0);
+
+    // Read windows and the drain register throughout an epoch in traffic
+    offer_len      = 0;
+    offer_permille = 30;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    offering = 1'b1;
+    repeat (200) @(posedge clk);
+    begin_epoch(1);
+    while ((retire_ack & stage_requests(
+        1
+    )) != stage_requests(
+        1
+    )) begin
+      int unsigned tile = $urandom_range(TILES - 1, 0);
+      apb_read(global_addr(REG_EPOCH), epoch);
+      if (epoch[3:0] != PHASE_RUN_VALUE) phases_seen++;
+      read_window(tile, WIN_STATUS, value, 0, map_wait + 2 * (tile % COLS + tile / COLS) + 4);
+      if (epoch[3:0] == PHASE_DRAIN_VALUE) begin
+        apb_read(global_addr(REG_DRAIN), drain_reg);
+        if (drain_reg[8] && drain_reg[7:0] >= TILES) begin
+          env.fail($sformatf("DRAIN reads 0x%08h: busy tile outside the mesh", drain_reg));
+        end
+      end
+      if (env.cycle - request_cycle > EPOCH_LIMIT) begin
+        env.fail("retirement not acknowledged");
+        break;
+      end
+    end
+    $display("cycle %0d: %0d epoch register reads outside the run phase", env.cycle, phases_seen);
+    if (phases_seen == 0) env.fail("no access saw the epoch");
+    end_epoch(1);
+    offering = 1'b0;
+    drain("traffic across the epoch");
+    check_epoch_count(1);
+    check_windows(1);
+  endtask
+
+  // Read the counters of every router and compare them with the traffic seen
+  task automatic check_counters(string when, int unsigned base[TILES][COUNTERS]);
+    int unsigned mismatches = 0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      int unsigned want[COUNTERS];
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) want[dir] = link_count[tile][dir];
+      want[4] = eject_flits_at[tile];
+      want[5] = env.injected_at[tile];
+      want[6] = ejected_at[tile];
+      want[7] = env.refused_at[tile];
+      want[8] = env.mismatch_at[tile];
+      for (int unsigned index = 0; index < COUNTERS - 1; index++) begin
+        logic [31:0] value;
+        read_window(tile, WIN_FLITS + 10'(4 * index), value);
+        if (value !== 32'(want[index] - base[tile][index])) begin
+          mismatches++;
+          env.fail($sformatf(
+                   "%s: router %0d counter 0x%03h reads %0d, expected %0d",
+                   when,
+                   tile,
+                   WIN_FLITS + 10'(4 * index),
+                   value,
+                   want[index] - base[tile][index]
+                   ));
+        end
+      end
+    end
+    $display("cycle %0d: counters %s, %0d mismatches", env.cycle, when, mismatches);
+  endtask
+
+  task automatic snapshot_counters(output int unsigned base[TILES][COUNTERS]);
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      for (int unsigned dir = 0; dir < NUM_DIRS; dir++) base[tile][dir] = link_count[tile][dir];
+      base[tile][4] = eject_flits_at[tile];
+      base[tile][5] = env.injected_at[tile];
+      base[tile][6] = ejected_at[tile];
+      base[tile][7] = env.refused_at[tile];
+      base[tile][8] = env.mismatch_at[tile];
+      base[tile][9] = 0;
+    end
+  endtask
+
+  task automatic counted_traffic(string phase, int unsigned count);
+    env.random_knobs(1, 1);
+    env.queue_uniform(count, 10, 1);
+    drain(phase);
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Check the counters, then freeze, clear and release them
+  task automatic test_apb_counters();
+    int unsigned        zero  [TILES][COUNTERS];
+    int unsigned        base  [TILES][COUNTERS];
+    logic        [31:0] value;
+    foreach (zero[tile, index]) zero[tile][index] = 0;
+
+    counted_traffic("counted traffic", 30 * TILES);
+    check_counters("after traffic", zero);
+
+    // Freeze every router, run traffic, and expect no change
+    snapshot_counters(base);
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      write_window(tile, WIN_CTRL, CTRL_FREEZE);
+      read_window(tile, WIN_CTRL, value);
+      if (value !== CTRL_FREEZE) env.fail($sformatf("router %0d CTRL reads 0x%08h", tile, value));
+    end
+    counted_traffic("traffic while frozen", 10 * TILES);
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      for (int unsigned index = 0; index < COUNTERS; index++) begin
+        logic [31:0] frozen;
+        read_window(tile, WIN_FLITS + 10'(4 * index), frozen);
+        if (index < COUNTERS - 1 && frozen !== 32'(base[tile][index])) begin
+          env.fail($sformatf(
+                   "router %0d counter 0x%03h moved while frozen: %0d, was %0d",
+                   tile,
+                   WIN_FLITS + 10'(4 * index),
+                   frozen,
+                   base[tile][index]
+                   ));
+        end
+      end
+    end
+
+    // Clear while frozen: zero and still frozen
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      write_window(tile, WIN_CTRL, CTRL_CLEAR | CTRL_FREEZE);
+      read_window(tile, WIN_CTRL, value);
+      if (value !== CTRL_FREEZE) env.fail($sformatf("router %0d CTRL reads 0x%08h", tile, value));
+    end
+    counted_traffic("traffic while cleared and frozen", 5 * TILES);
+    snapshot_counters(base);
+    check_counters("cleared and frozen", base);
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      read_window(tile, WIN_BEAD_MOVES, value);
+      if (value !== 0) env.fail($sformatf("router %0d BEAD_MOVES %0d after clear", tile, value));
+    end
+
+    // Release: the counters follow the traffic from here
+    for (int unsigned tile = 0; tile < TILES; tile++) write_window(tile, WIN_CTRL, 32'h0);
+    snapshot_counters(base);
+    counted_traffic("traffic after release", 20 * TILES);
+    check_counters("after release", base);
+
+    // Clear while counting
+    for (int unsigned tile = 0; tile < TILES; tile++) write_window(tile, WIN_CTRL, CTRL_CLEAR);
+    snapshot_counters(base);
+    check_counters("cleared", base);
+  endtask
+
   initial begin
     env          = new(COLS, ROWS, FLIT_W);
     rst_n        = 1'b1;
@@ -875,6 +1879,7 @@ module tb_noc
     $display("test %s on %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, watchdog %0d cycles", test_name,
              COLS, ROWS, FLIT_W, FIFO_DEPTH, watchdog);
     if (pattern_name != "") load_pattern();
+    if ($value$plusargs("SCENARIO=%s", scenario_name)) load_scenario();
 
     // Assert reset with a falling edge, so it acts before the first clock edge from any start
     #1;
@@ -899,6 +1904,20 @@ module tb_noc
       "flows":             test_flows();
       "harvest_source":    test_disabled_tile(0, 40 * TILES);
       "retire_at_boot":    test_disabled_tile(1, 40 * TILES);
+      "retire_load":       test_retire_load(4);
+      "retire_long":       test_retire_load(PACKET_MAX_LEN);
+      "retire_reference":  test_retire_windows(1);
+      "retire_several":    test_retire_windows(0);
+      "retire_mid_epoch":  test_retire_mid_epoch();
+      "retire_partition":  test_retire_partition();
+      "retire_stuck":      test_retire_stuck();
+      "retire_reset":      test_retire_reset();
+      "retire_off":        test_retire_off();
+      "reset_mid_epoch":   test_reset_mid_epoch();
+      "retire_err_stall":  test_retire_err_stall();
+      "apb_windows":       test_apb_windows();
+      "apb_epoch_access":  test_apb_epoch_access();
+      "apb_counters":      test_apb_counters();
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 

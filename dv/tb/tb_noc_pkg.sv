@@ -8,6 +8,7 @@ package tb_noc_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned PACKET_MIN_LEN = 1;
   localparam int unsigned PACKET_MAX_LEN = 16;
+  localparam int unsigned ERR_CODES = 8;
 
   typedef logic [MAX_FLIT_W-1:0] flit_t;
 
@@ -25,7 +26,18 @@ package tb_noc_pkg;
     int unsigned dst_tile;
     int unsigned flits;
     head_t       head;
+    head_t       sent_head;
+    bit          may_refuse;
   } tb_expect_t;
+
+  // Describe an error response that may fall due. An entry that an epoch leaves open names
+  // its packet, every code it may carry, and whether the packet may be delivered without it.
+  typedef struct {
+    int unsigned          id;
+    logic [ERR_CODES-1:0] codes;
+    bit                   open;
+    bit                   optional;
+  } tb_err_meta_t;
 
   // Track each ejection port
   typedef struct {
@@ -95,26 +107,41 @@ package tb_noc_pkg;
     int unsigned     next_id;
 
     // Hold stimulus and knobs per tile
-    tb_packet_t      source_queue            [MAX_TILES] [$];
-    int unsigned     gap_pct                 [MAX_TILES];
-    int unsigned     gap_max                 [MAX_TILES];
-    int unsigned     inner_gap_pct           [MAX_TILES];
-    int unsigned     ej_ready_pct            [MAX_TILES];
-    int unsigned     err_ready_pct           [MAX_TILES];
-    bit              tile_disabled           [MAX_TILES];
+    tb_packet_t      source_queue               [MAX_TILES] [$];
+    int unsigned     gap_pct                    [MAX_TILES];
+    int unsigned     gap_max                    [MAX_TILES];
+    int unsigned     inner_gap_pct              [MAX_TILES];
+    int unsigned     ej_ready_pct               [MAX_TILES];
+    int unsigned     err_ready_pct              [MAX_TILES];
+    bit              tile_disabled              [MAX_TILES];
     bit              route_around;
     bit              check_grants;
     bit              check_err_stall;
 
+    // Follow retirement epochs: tiles that an epoch under way may disable, tiles that
+    // offer one packet without tlast forever, and the last packet each tile started
+    bit              tile_changing              [MAX_TILES];
+    bit              stuck_open                 [MAX_TILES];
+    head_t           stuck_head                 [MAX_TILES];
+    int unsigned     last_started               [MAX_TILES];
+
     // Hold the scoreboard
     tb_expect_t      expected[int unsigned];
     bit              delivered[int unsigned];
-    err_resp_t       expected_err            [MAX_TILES] [$];
-    tb_eject_state_t eject_state             [MAX_TILES];
+    err_resp_t       expected_err               [MAX_TILES] [$];
+    tb_err_meta_t    err_meta                   [MAX_TILES] [$];
+    bit              refused_late[int unsigned];
+    tb_eject_state_t eject_state                [MAX_TILES];
     int unsigned     accepted_count;
     int unsigned     delivered_count;
     int unsigned     refused_count;
     int unsigned     err_count;
+    int unsigned     injected_at                [MAX_TILES];
+    int unsigned     refused_at                 [MAX_TILES];
+    int unsigned     mismatch_at                [MAX_TILES];
+    int unsigned     open_count;
+    int unsigned     open_refused;
+    int unsigned     open_delivered;
 
     function new(int unsigned mesh_cols, int unsigned mesh_rows, int unsigned width);
       cols         = mesh_cols;
@@ -288,9 +315,11 @@ package tb_noc_pkg;
 
     // Predict the outcome of a packet whose first beat was just taken
     function void packet_started(int unsigned tile, tb_packet_t packet);
-      err_resp_t  response;
-      tb_expect_t expect_rec;
-      bit         refused;
+      err_resp_t    response;
+      tb_expect_t   expect_rec;
+      tb_err_meta_t meta;
+      bit           refused;
+      bit           open;
       response.head = packet.head;
       response.code = ERR_NONE;
       if (tile_disabled[tile]) begin
@@ -304,21 +333,83 @@ package tb_noc_pkg;
         response.code = ERR_DST_DISABLED;
       end
       refused = (response.code != ERR_NONE);
+      last_started[tile] = packet.id;
+
+      // Leave the outcome open when an epoch under way may disable the source or destination
+      open = tile_changing[tile] || (!refused && tile_changing[tile_of(packet.head.dst)]);
+      meta = '{id: packet.id, codes: '0, open: open, optional: 0};
+      if (refused) meta.codes[response.code] = 1'b1;
+      if (open) begin
+        meta.codes[tile_changing[tile]?ERR_SRC_DISABLED : ERR_DST_DISABLED] = 1'b1;
+        if (!refused && tile_changing[tile_of(packet.head.dst)]) begin
+          meta.codes[ERR_DST_DISABLED] = 1'b1;
+        end
+        open_count++;
+      end
 
       if (refused) begin
-        refused_count++;
+        if (!open) refused_count++;
+        if (!open) refused_at[tile]++;
       end else begin
-        accepted_count++;
+        if (!open) accepted_count++;
+        if (!open) injected_at[tile]++;
+        if (!open && packet.beats != int'(packet.head.len)) mismatch_at[tile]++;
         expect_rec.src_tile = tile;
         expect_rec.dst_tile = tile_of(packet.head.dst);
         expect_rec.flits = (packet.beats < packet.head.len) ? packet.beats : int'(packet.head.len);
         expect_rec.head = packet.head;
         expect_rec.head.src = coord_of(tile);
+        expect_rec.sent_head = packet.head;
+        expect_rec.may_refuse = open;
         expected[packet.id] = expect_rec;
-        if (packet.beats != int'(packet.head.len)) response.code = ERR_LEN_MISMATCH;
+        if (packet.beats != int'(packet.head.len)) begin
+          response.code                = ERR_LEN_MISMATCH;
+          meta.codes[ERR_LEN_MISMATCH] = 1'b1;
+        end
+        meta.optional = open && response.code == ERR_NONE;
       end
 
-      if (response.code != ERR_NONE) expected_err[tile].push_back(response);
+      if (response.code != ERR_NONE || open) begin
+        if (response.code == ERR_NONE) begin
+          response.code = tile_changing[tile] ? ERR_SRC_DISABLED : ERR_DST_DISABLED;
+        end
+        expected_err[tile].push_back(response);
+        err_meta[tile].push_back(meta);
+      end
+    endfunction
+
+    // Leave open the packet that each source may hold unchecked when an epoch begins, because
+    // a held head is checked against the disabled map in force when its ingress reopens
+    function void open_held_heads();
+      for (int unsigned tile = 0; tile < tiles; tile++) begin
+        int unsigned  id = last_started[tile];
+        tb_expect_t   expect_rec;
+        tb_err_meta_t meta;
+        err_resp_t    response;
+        if (id == 0 || !expected.exists(id) || expected[id].may_refuse) continue;
+        expect_rec = expected[id];
+        if (!tile_changing[tile] && !tile_changing[expect_rec.dst_tile]) continue;
+        if (eject_state[expect_rec.dst_tile].open && eject_state[expect_rec.dst_tile].id == id) begin
+          continue;
+        end
+        expected[id].may_refuse = 1'b1;
+        accepted_count--;
+        open_count++;
+        meta = '{id: id, codes: '0, open: 1, optional: 1};
+        meta.codes[tile_changing[tile]?ERR_SRC_DISABLED : ERR_DST_DISABLED] = 1'b1;
+        if (tile_changing[expect_rec.dst_tile]) meta.codes[ERR_DST_DISABLED] = 1'b1;
+
+        // Widen a length mismatch that is already due, else add an optional response
+        if (err_meta[tile].size() != 0 && err_meta[tile][$].id == id) begin
+          err_meta[tile][$].codes |= meta.codes;
+          err_meta[tile][$].open = 1'b1;
+        end else begin
+          response.code = tile_changing[tile] ? ERR_SRC_DISABLED : ERR_DST_DISABLED;
+          response.head = expect_rec.sent_head;
+          expected_err[tile].push_back(response);
+          err_meta[tile].push_back(meta);
+        end
+      end
     endfunction
 
     // Check one beat taken from an ejection port
@@ -333,6 +424,8 @@ package tb_noc_pkg;
         state = '{open: 1, known: 0, id: data[63:32], beat: 0, flits: 0};
         if (delivered.exists(state.id)) begin
           fail($sformatf("tile %0d: packet %0d delivered twice", tile, state.id));
+        end else if (refused_late.exists(state.id)) begin
+          fail($sformatf("tile %0d: packet %0d delivered after its refusal", tile, state.id));
         end else if (!expected.exists(state.id)) begin
           fail($sformatf(
                "tile %0d: unknown packet %0d ejected, header %s", tile, state.id, head_string(head)
@@ -340,6 +433,7 @@ package tb_noc_pkg;
         end else begin
           expect_rec  = expected[state.id];
           state.known = 1;
+          if (expect_rec.may_refuse) settle_delivered(expect_rec.src_tile, state.id);
           state.flits = expect_rec.flits;
           if (expect_rec.dst_tile != tile) begin
             fail($sformatf(
@@ -403,25 +497,67 @@ package tb_noc_pkg;
       eject_state[tile] = state;
     endfunction
 
-    // Check an error response against the oldest one due
-    function void error_response(int unsigned tile, err_resp_t response);
-      err_resp_t due;
-      err_count++;
-      if (expected_err[tile].size() == 0) begin
-        fail($sformatf(
-             "tile %0d: unexpected error response %s, header %s",
-             tile,
-             code_name(
-                 response.code
-             ),
-             head_string(
-                 response.head
-             )
-             ));
+    // Settle a packet that an epoch left open as delivered
+    function void settle_delivered(int unsigned src_tile, int unsigned id);
+      expected[id].may_refuse = 1'b0;
+      accepted_count++;
+      open_delivered++;
+      injected_at[src_tile]++;
+      for (int index = 0; index < err_meta[src_tile].size(); index++) begin
+        if (err_meta[src_tile][index].id != id) continue;
+        if (err_meta[src_tile][index].optional) begin
+          err_meta[src_tile].delete(index);
+          expected_err[src_tile].delete(index);
+        end else begin
+          mismatch_at[src_tile]++;
+          err_meta[src_tile][index].codes                   = '0;
+          err_meta[src_tile][index].codes[ERR_LEN_MISMATCH] = 1'b1;
+          err_meta[src_tile][index].open                    = 1'b0;
+          expected_err[src_tile][index].code                = ERR_LEN_MISMATCH;
+        end
         return;
       end
-      due = expected_err[tile].pop_front();
-      if (response !== due) begin
+    endfunction
+
+    function bit response_matches(int unsigned tile, int unsigned index, err_resp_t response);
+      return response.head === expected_err[tile][index].head &&
+          err_meta[tile][index].codes[response.code] === 1'b1;
+    endfunction
+
+    // Check an error response against the oldest one due. Open entries before the match
+    // belong to packets that were not refused, so those packets must be delivered.
+    function void error_response(int unsigned tile, err_resp_t response);
+      err_resp_t    due;
+      tb_err_meta_t meta;
+      int           match = -1;
+      err_count++;
+      if (stuck_open[tile] && response.code == ERR_SRC_DISABLED && response.head === stuck_head[tile])
+      begin
+        return;
+      end
+      for (int index = 0; index < expected_err[tile].size(); index++) begin
+        if (response_matches(tile, index, response)) begin
+          match = index;
+          break;
+        end
+        if (!err_meta[tile][index].optional) break;
+      end
+      if (match < 0) begin
+        if (expected_err[tile].size() == 0) begin
+          fail($sformatf(
+               "tile %0d: unexpected error response %s, header %s",
+               tile,
+               code_name(
+                   response.code
+               ),
+               head_string(
+                   response.head
+               )
+               ));
+          return;
+        end
+        due  = expected_err[tile].pop_front();
+        meta = err_meta[tile].pop_front();
         fail($sformatf(
              "tile %0d: error response %s header %s, expected %s header %s",
              tile,
@@ -438,7 +574,44 @@ package tb_noc_pkg;
                  due.head
              )
              ));
+        return;
       end
+
+      // Settle the open entries passed over, then the matched one
+      for (int index = 0; index < match; index++) begin
+        meta = err_meta[tile].pop_front();
+        void'(expected_err[tile].pop_front());
+        if (meta.open && expected.exists(meta.id) && expected[meta.id].may_refuse) begin
+          expected[meta.id].may_refuse = 1'b0;
+          accepted_count++;
+          open_delivered++;
+          injected_at[tile]++;
+        end
+      end
+      meta = err_meta[tile].pop_front();
+      void'(expected_err[tile].pop_front());
+      if (!meta.open) return;
+      if (!expected.exists(meta.id)) begin
+        refused_count++;
+        refused_at[tile]++;
+      end else if (response.code == ERR_LEN_MISMATCH) begin
+        expected[meta.id].may_refuse = 1'b0;
+        accepted_count++;
+        open_delivered++;
+        injected_at[tile]++;
+        mismatch_at[tile]++;
+      end else begin
+        expected.delete(meta.id);
+        refused_late[meta.id] = 1'b1;
+        refused_count++;
+        refused_at[tile]++;
+        open_refused++;
+      end
+    endfunction
+
+    // Report whether an open packet ended refused
+    function bit was_refused(int unsigned id);
+      return refused_late.exists(id);
     endfunction
 
     // Drop everything in flight, as a reset of the block does
@@ -446,9 +619,13 @@ package tb_noc_pkg;
       for (int unsigned tile = 0; tile < MAX_TILES; tile++) begin
         source_queue[tile].delete();
         expected_err[tile].delete();
-        eject_state[tile] = '{open: 0, known: 0, id: 0, beat: 0, flits: 0};
+        err_meta[tile].delete();
+        last_started[tile] = 0;
+        stuck_open[tile]   = 0;
+        eject_state[tile]  = '{open: 0, known: 0, id: 0, beat: 0, flits: 0};
       end
       expected.delete();
+      refused_late.delete();
     endfunction
 
     function void report_outstanding();

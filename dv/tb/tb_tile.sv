@@ -20,11 +20,14 @@ module tb_tile
   input  logic                   err_valid_i,
   output logic                   err_ready_o,
   input  err_resp_t              err_data_i,
+  input  logic                   retire_req_i,
+  input  logic                   retire_ack_i,
   output logic                   busy_o
 );
 
   tb_packet_t               packet_q;
   logic                     sending_q;
+  logic                     stuck_q;
   int unsigned              beat_q;
   int unsigned              stall_beats;
   int unsigned              gap_q;
@@ -35,7 +38,7 @@ module tb_tile
   logic                     err_stall_q;
   err_resp_t                err_data_q;
 
-  assign busy_o = sending_q || inj_tvalid_o;
+  assign busy_o = (sending_q || inj_tvalid_o) && !stuck_q;
 
   // Trace one tile's ports with +TILE_TRACE=N
   int unsigned trace_tile;
@@ -65,6 +68,7 @@ module tb_tile
       inj_tdata_o  <= '0;
       inj_tlast_o  <= 1'b0;
       sending_q    <= 1'b0;
+      stuck_q      <= 1'b0;
       beat_q       <= 0;
       gap_q        <= 0;
     end else begin
@@ -79,60 +83,77 @@ module tb_tile
       gap     = gap_q;
       offer   = inj_tvalid_o;
 
-      // Count beats only within one stall of the error channel
-      if (!(err_valid_i && !err_ready_o)) begin
-        stall_beats = 0;
-      end
+      // Offer one packet without tlast forever, unseen by the scoreboard
+      stuck_q <= env.stuck_open[TILE];
+      if (env.stuck_open[TILE]) begin
+        tb_packet_t stuck;
+        stuck.id         = 0;
+        stuck.head       = env.stuck_head[TILE];
+        stuck.beats      = 0;
+        stuck.inner_gaps = 0;
+        if (inj_tvalid_o && inj_tready_i) beat++;
+        inj_tvalid_o <= 1'b1;
+        inj_tlast_o  <= 1'b0;
+        inj_tdata_o  <= FLIT_W'(beat_data(stuck, beat));
+        beat_q       <= beat;
+        sending_q    <= 1'b0;
+      end else begin
 
-      // Retire the beat just taken
-      if (inj_tvalid_o && inj_tready_i) begin
-        // One further beat may enter after a response falls due behind a full channel
-        if (env.check_err_stall && err_valid_i && !err_ready_o &&
+        // Count beats only within one stall of the error channel
+        if (!(err_valid_i && !err_ready_o)) begin
+          stall_beats = 0;
+        end
+
+        // Retire the beat just taken
+        if (inj_tvalid_o && inj_tready_i) begin
+          // One further beat may enter after a response falls due behind a full channel
+          if (env.check_err_stall && err_valid_i && !err_ready_o &&
             env.expected_err[TILE].size() >= 2) begin
-          stall_beats++;
-          if (stall_beats > 1) begin
-            env.fail($sformatf(
-                     "tile %0d: %0d beats taken while the error channel is full and %s",
-                     TILE,
-                     stall_beats,
-                     "another response is due"
-                     ));
+            stall_beats++;
+            if (stall_beats > 1) begin
+              env.fail($sformatf(
+                       "tile %0d: %0d beats taken while the error channel is full and %s",
+                       TILE,
+                       stall_beats,
+                       "another response is due"
+                       ));
+            end
+          end
+          if (beat == 0) env.packet_started(TILE, packet);
+          beat++;
+          offer = 1'b0;
+          if (inj_tlast_o) begin
+            sending = 1'b0;
+            gap     = chance(env.gap_pct[TILE]) ? $urandom_range(env.gap_max[TILE], 1) : 0;
           end
         end
-        if (beat == 0) env.packet_started(TILE, packet);
-        beat++;
-        offer = 1'b0;
-        if (inj_tlast_o) begin
-          sending = 1'b0;
-          gap     = chance(env.gap_pct[TILE]) ? $urandom_range(env.gap_max[TILE], 1) : 0;
+
+        // Pick the next packet
+        if (!offer && !sending) begin
+          if (gap != 0) begin
+            gap--;
+          end else if (env.source_queue[TILE].size() != 0) begin
+            packet  = env.source_queue[TILE].pop_front();
+            sending = 1'b1;
+            beat    = 0;
+          end
         end
-      end
 
-      // Pick the next packet
-      if (!offer && !sending) begin
-        if (gap != 0) begin
-          gap--;
-        end else if (env.source_queue[TILE].size() != 0) begin
-          packet  = env.source_queue[TILE].pop_front();
-          sending = 1'b1;
-          beat    = 0;
+        // Offer the next beat unless a gap is drawn
+        if (!offer && sending) begin
+          offer = (beat == 0) || !packet.inner_gaps || !chance(env.inner_gap_pct[TILE]);
         end
-      end
 
-      // Offer the next beat unless a gap is drawn
-      if (!offer && sending) begin
-        offer = (beat == 0) || !packet.inner_gaps || !chance(env.inner_gap_pct[TILE]);
+        if (offer) begin
+          inj_tdata_o <= FLIT_W'(beat_data(packet, beat));
+          inj_tlast_o <= (beat + 1 == packet.beats);
+        end
+        inj_tvalid_o <= offer;
+        packet_q     <= packet;
+        sending_q    <= sending;
+        beat_q       <= beat;
+        gap_q        <= gap;
       end
-
-      if (offer) begin
-        inj_tdata_o <= FLIT_W'(beat_data(packet, beat));
-        inj_tlast_o <= (beat + 1 == packet.beats);
-      end
-      inj_tvalid_o <= offer;
-      packet_q     <= packet;
-      sending_q    <= sending;
-      beat_q       <= beat;
-      gap_q        <= gap;
     end
   end
 
@@ -176,5 +197,33 @@ module tb_tile
       err_ready_o <= chance(env.err_ready_pct[TILE]);
     end
   end
+
+  // Check the retirement handshake: the request is held until its acknowledge, and the
+  // acknowledge answers a request and stays high until reset
+  property request_held;
+    @(posedge clk_i) disable iff (!rst_ni) retire_req_i && !retire_ack_i |=> retire_req_i;
+  endproperty
+
+  property ack_answers_request;
+    @(posedge clk_i) disable iff (!rst_ni) $rose(
+        retire_ack_i
+    ) |-> retire_req_i;
+  endproperty
+
+  property ack_held;
+    @(posedge clk_i) disable iff (!rst_ni) retire_ack_i |=> retire_ack_i;
+  endproperty
+
+  a_request_held :
+  assert property (request_held)
+  else env.fail($sformatf("tile %0d: retire_req dropped before its acknowledge", TILE));
+
+  a_ack_answers_request :
+  assert property (ack_answers_request)
+  else env.fail($sformatf("tile %0d: retire_ack rose without a request", TILE));
+
+  a_ack_held :
+  assert property (ack_held)
+  else env.fail($sformatf("tile %0d: retire_ack fell before reset", TILE));
 
 endmodule
