@@ -19,7 +19,6 @@ module tb_apb
 );
 
   localparam int unsigned MAX_WAIT = 1000;
-  localparam logic [1:0] APB_SEL_ROUTER = 2'b01;
 
   int unsigned accesses;
   bit          busy;

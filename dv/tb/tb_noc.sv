@@ -26,10 +26,14 @@ module tb_noc
   localparam logic [11:0] REG_BUILD1 = 12'h008;
   localparam logic [11:0] REG_EPOCH = 12'h00C;
   localparam logic [11:0] REG_SCRATCH = 12'h010;
+  localparam logic [11:0] REG_DRAIN = 12'h014;
   localparam logic [31:0] ID_VALUE = 32'h424B_0100;
   localparam logic [3:0] PHASE_BOOT_VALUE = 4'd0;
   localparam logic [3:0] PHASE_RESUME_VALUE = 4'd5;
   localparam logic [3:0] PHASE_RUN_VALUE = 4'd6;
+  localparam logic [3:0] PHASE_PAUSE_VALUE = 4'd7;
+  localparam logic [3:0] PHASE_DRAIN_VALUE = 4'd8;
+  localparam longint unsigned RETIRE_LIMIT = 3000;
 
   logic                                           clk;
   logic                                           rst_n;
@@ -221,6 +225,11 @@ module tb_noc
 
   function automatic logic [APB_ADDR_W-1:0] global_addr(logic [11:0] offset);
     return {APB_SEL_GLOBAL, 6'b0, offset};
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] router_addr(int unsigned x, int unsigned y,
+                                                        logic [9:0] offset);
+    return {APB_SEL_ROUTER, 4'(y), 4'(x), offset};
   endfunction
 
   // Access the APB port and check the response
@@ -661,9 +670,11 @@ module tb_noc
       apb_expect(REG_SCRATCH | 12'($urandom_range(3, 0)), scratch, "SCRATCH");
     end
 
+    apb_expect(REG_DRAIN, 32'h0, "DRAIN before any epoch");
+
     // Access unmapped global offsets
     for (int unsigned index = 0; index < 24; index++) begin
-      logic [11:0] offset = (index < 4) ? 12'h014 + 12'(index * 4) : 12'($urandom_range(4095, 20));
+      logic [11:0] offset = (index < 4) ? 12'h018 + 12'(index * 4) : 12'($urandom_range(4095, 24));
       apb_read(global_addr(offset), rdata, 1, 0);
       apb_write(global_addr(offset), $urandom, 4'($urandom), 1, 0);
     end
@@ -673,13 +684,58 @@ module tb_noc
       apb_write(addr, $urandom, 4'hF, 1, 0);
     end
 
-    // Access router and unmapped windows
+    // Access unmapped windows, router coordinates outside the mesh and unmapped router offsets
     for (int unsigned index = 0; index < 24; index++) begin
-      logic [19:0] addr = {2'(index % 3 + 1), 18'($urandom)};
+      logic [19:0] addr = {2'(index % 2 + 2), 18'($urandom)};
       apb_read(addr, rdata, 1, 0);
       apb_write(addr, $urandom, 4'hF, 1, 0);
     end
+    for (int unsigned index = 0; index < 8; index++) begin
+      int unsigned x = (index % 2 == 0 && COLS < 16) ? $urandom_range(
+          15, COLS
+      ) : $urandom_range(
+          COLS - 1, 0
+      );
+      int unsigned y = (index % 2 == 1 && ROWS < 16) ? $urandom_range(
+          15, ROWS
+      ) : $urandom_range(
+          ROWS - 1, 0
+      );
+      logic [9:0] offset = (index < 4) ? 10'h00C : 10'($urandom_range(1023, 256));
+      apb_read(router_addr(x, y, offset), rdata, 1, 0);
+      apb_write(router_addr(x, y, offset), $urandom, 4'hF, 1, 0);
+    end
     apb_expect(REG_SCRATCH, scratch, "SCRATCH after refused writes");
+
+    // Read every router's status, and freeze and clear its counters
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      int unsigned x = tile % COLS;
+      int unsigned y = tile / COLS;
+      logic        error;
+      int unsigned waits;
+      u_apb.read(router_addr(x, y, 10'h000), rdata, error, waits);
+      if (error || rdata != (32'h0000_0001 | (32'(x) << 16) | (32'(y) << 20)
+                             | (32'({x > 0, y > 0, x < COLS - 1, y < ROWS - 1}) << 4))) begin
+        env.fail($sformatf("router (%0d,%0d) STATUS reads 0x%08h, pslverr %0b", x, y, rdata, error
+                 ));
+      end
+      if (waits != 2 * (x + y) + 3) begin
+        env.fail($sformatf("router (%0d,%0d) read took %0d wait states", x, y, waits));
+      end
+      apb_write(router_addr(x, y, 10'h040), 32'h2, 4'hF, 0, 0);
+      u_apb.read(router_addr(x, y, 10'h040), rdata, error, waits);
+      if (error || rdata != 32'h2) begin
+        env.fail($sformatf("router (%0d,%0d) CTRL reads 0x%08h after freeze", x, y, rdata));
+      end
+      apb_write(router_addr(x, y, 10'h040), 32'h1, 4'hF, 0, 0);
+      for (int unsigned counter = 0; counter < 10; counter++) begin
+        u_apb.read(router_addr(x, y, 10'h080 + 10'(4 * counter)), rdata, error, waits);
+        if (error || rdata != 0) begin
+          env.fail($sformatf(
+                   "router (%0d,%0d) counter %0d reads 0x%08h after clear", x, y, counter, rdata));
+        end
+      end
+    end
 
     // Check the epoch count stays put
     repeat (100) @(posedge clk);
@@ -874,9 +930,6 @@ module tb_noc
   localparam logic [3:0] PHASE_FORM_VALUE = 4'd1;
   localparam logic [3:0] PHASE_EXTEND_VALUE = 4'd3;
   localparam logic [3:0] PHASE_MAP_VALUE = 4'd4;
-  localparam logic [3:0] PHASE_PAUSE_VALUE = 4'd7;
-  localparam logic [3:0] PHASE_DRAIN_VALUE = 4'd8;
-  localparam logic [11:0] REG_DRAIN = 12'h014;
 
   // Fields of a view.hex word
   localparam int unsigned VIEW_STATUS = 0;
@@ -1864,6 +1917,85 @@ module tb_noc
     check_counters("cleared", base);
   endtask
 
+  // Retire one tile at run time while traffic among the other tiles runs
+  task automatic test_retire_runtime(int unsigned count);
+    int unsigned            retiring = $urandom_range(TILES - 1, 0);
+    longint unsigned        request_cycle = 0;
+    longint unsigned        ack_cycle = 0;
+    logic            [31:0] epoch;
+    logic            [31:0] rdata;
+    bit                     seen_pause = 0;
+    bit                     seen_drain = 0;
+    logic                   error;
+    int unsigned            waits;
+
+    // The legal sets change with the retirement
+    env.check_grants = 0;
+    $display("grant-legality monitor off: the legal sets change at the retirement");
+    $display("tile %0d retires at run time", retiring);
+    env.random_knobs(1, 1);
+    for (int unsigned index = 0; index < count; index++) begin
+      int unsigned src;
+      int unsigned dst;
+      do src = env.pick_source(); while (src == retiring);
+      do dst = env.pick_destination(src); while (dst == retiring);
+      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+    end
+
+    // Request while the traffic runs and follow the epoch register
+    fork
+      drain("traffic across the retirement");
+      begin
+        repeat ($urandom_range(300, 50)) @(posedge clk);
+        @(negedge clk);
+        retire_req[retiring]   = 1'b1;
+        ack_expected[retiring] = 1'b1;
+        request_cycle          = env.cycle;
+        epoch                  = {28'h0, PHASE_RUN_VALUE};
+        while (!retire_ack[retiring] && env.cycle - request_cycle < 4 * RETIRE_LIMIT) begin
+          logic [3:0] last_phase = epoch[3:0];
+          apb_read(global_addr(REG_EPOCH), epoch);
+          if (epoch[3:0] != last_phase) begin
+            $display("cycle %0d: epoch phase %0d, %0d cycles after the request", env.cycle,
+                     epoch[3:0], env.cycle - request_cycle);
+          end
+          if (epoch[3:0] == PHASE_PAUSE_VALUE) seen_pause = 1'b1;
+          if (epoch[3:0] == PHASE_DRAIN_VALUE) seen_drain = 1'b1;
+        end
+        ack_cycle = env.cycle;
+        $display("cycle %0d: retire_ack of tile %0d %0d cycles after the request", env.cycle,
+                 retiring, ack_cycle - request_cycle);
+        if (!retire_ack[retiring]) env.fail("retire_ack never rose");
+        else if (ack_cycle - request_cycle > RETIRE_LIMIT) env.fail("retirement over its budget");
+        if (!seen_drain) env.fail("the epoch register never read the drain phase");
+        env.tile_disabled[retiring] = 1'b1;
+        env.route_around            = 1'b1;
+      end
+    join
+    $display("pause phase %sseen on the epoch register", seen_pause ? "" : "not ");
+
+    // Send from and to the retired tile between good packets
+    for (int unsigned index = 0; index < 4; index++) begin
+      int unsigned other;
+      do other = env.pick_source(); while (other == retiring);
+      void'(env.send_to(retiring, other, $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send_to(other, retiring, $urandom_range(PACKET_MAX_LEN, 1)));
+    end
+    env.queue_uniform(10 * TILES, 0, 1);
+    drain("traffic after the retirement");
+
+    // Read the epoch count and the retired router's status
+    apb_read(global_addr(REG_EPOCH), epoch);
+    if (epoch[3:0] != PHASE_RUN_VALUE || epoch[31:16] != 16'd1) begin
+      env.fail($sformatf("EPOCH reads 0x%08h after one retirement", epoch));
+    end
+    apb_expect(REG_DRAIN, 32'h0, "DRAIN after the retirement");
+    u_apb.read(router_addr(retiring % COLS, retiring / COLS, 10'h000), rdata, error, waits);
+    if (error || rdata[3:0] != 4'b0100) begin
+      env.fail($sformatf("retired router STATUS reads 0x%08h, pslverr %0b", rdata, error));
+    end
+  endtask
+
   initial begin
     env          = new(COLS, ROWS, FLIT_W);
     rst_n        = 1'b1;
@@ -1918,6 +2050,7 @@ module tb_noc
       "apb_windows":       test_apb_windows();
       "apb_epoch_access":  test_apb_epoch_access();
       "apb_counters":      test_apb_counters();
+      "retire_runtime":    test_retire_runtime(30 * TILES);
       default:             env.fail($sformatf("unknown test %s", test_name));
     endcase
 
