@@ -89,6 +89,24 @@ module tb_apb
     access (1'b1, addr, wdata, strb, unused, error, waits);
   endtask
 
+  // Address a register of a router window
+  function automatic logic [APB_ADDR_W-1:0] router_addr(int unsigned x, int unsigned y,
+                                                        logic [9:0] offset);
+    return {APB_SEL_ROUTER, 4'(y), 4'(x), offset};
+  endfunction
+
+  task automatic read_router(input int unsigned x, input int unsigned y, input logic [9:0] offset,
+                             output logic [APB_DATA_W-1:0] rdata, output logic error,
+                             output int unsigned waits);
+    read(router_addr(x, y, offset), rdata, error, waits);
+  endtask
+
+  task automatic write_router(input int unsigned x, input int unsigned y, input logic [9:0] offset,
+                              input logic [APB_DATA_W-1:0] wdata, output logic error,
+                              output int unsigned waits);
+    write(router_addr(x, y, offset), wdata, 4'hF, error, waits);
+  endtask
+
   // Check the slave side
   always @(posedge clk_i) begin
     reset_edges <= rst_ni ? 0 : reset_edges + 1;
