@@ -428,6 +428,10 @@ destination has been retired. A disabled router always counts as idle, and a
 refusal in progress is not network activity, so a disabled or stuck tile
 cannot hold the drain.
 
+When a further request is waiting as an epoch resumes, the next epoch
+begins right away, and the epoch register then reads the run phase for a
+single cycle. ``COUNT`` tells the two epochs apart.
+
 A request from a tile that is already disabled (harvested, absorbed,
 sacrificed or retired) starts no epoch. Its ``retire_ack_o`` rises in the
 next run phase, within two cycles when the block is running. A request that
@@ -616,7 +620,8 @@ extension, and the beads and permissions take their values in the map phase.
 
 Direction vectors are indexed north 0, east 1, south 2, west 3, and turn
 vectors ES 0, SW 1, EN 2, NW 3. Bead positions read below 0, here 1 and
-above 2, region types and ring positions as in ``routing.rst``.
+above 2, region types and ring positions as in ``routing.rst``. The LBDR
+bits of a direction at the mesh edge read 0, because no neighbor sends them.
 
 Router window:
 
