@@ -1147,6 +1147,7 @@ module tb_noc
     logic        [      3:0] last = PHASE_RUN_VALUE;
     string                   trace = "";
     int unsigned             rank = 0;
+    int unsigned             epochs_seen = 1;
     int unsigned             ranks                            [16];
     foreach (ranks[index]) ranks[index] = 99;
     ranks[PHASE_RUN_VALUE]    = 0;
@@ -1164,10 +1165,13 @@ module tb_noc
         trace = {trace, $sformatf(" %0d@%0d", epoch[3:0], env.cycle - request_cycle)};
         last  = epoch[3:0];
 
-        // Allow the run phase only before the epoch starts and after it ends
+        // Allow the run phase only between epochs, and a new epoch only after the run phase
         if (ranks[epoch[3:0]] == 99) env.fail($sformatf("EPOCH reads phase %0d", epoch[3:0]));
         else if (ranks[epoch[3:0]] == 0 && rank != 0) rank = 8;
-        else if (ranks[epoch[3:0]] < rank) begin
+        else if (rank == 8 && epoch[3:0] == PHASE_PAUSE_VALUE) begin
+          rank = ranks[PHASE_PAUSE_VALUE];
+          epochs_seen++;
+        end else if (ranks[epoch[3:0]] < rank) begin
           env.fail($sformatf("EPOCH phase %0d after phase rank %0d", epoch[3:0], rank));
         end else rank = ranks[epoch[3:0]];
         if (rank >= ranks[PHASE_FORM_VALUE] && rank < 8 && reopen_cycle == 0) watch_reopen = 1;
@@ -1180,6 +1184,7 @@ module tb_noc
                  EPOCH_LIMIT,
                  requests
                  ));
+        $display("%0d epochs seen, phase@cycles after the request:%s", epochs_seen, trace);
         env.report_outstanding();
         offering = 1'b0;
         return;
@@ -1191,8 +1196,8 @@ module tb_noc
         cycles = ack_cycle[tile] - request_cycle;
       end
     end
-    $display("cycle %0d: stage %0d acknowledged %0d cycles after the request, phases%s", env.cycle,
-             stage, cycles, trace);
+    $display("cycle %0d: stage %0d acknowledged %0d cycles after the request, %0d epochs, phases%s",
+             env.cycle, stage, cycles, epochs_seen, trace);
   endtask
 
   // Send from and to every tile that a stage disabled and expect each refusal
@@ -1301,7 +1306,9 @@ module tb_noc
                  "stage %0d router %0d STATUS 0x%08h, model 0x%08h", stage, tile, value, status));
       end
       if (!status[0]) continue;
+      // Compare the LBDR bits of connected neighbors only, because nothing else is received
       read_window(tile, WIN_TURN, value);
+      value &= {16'h0, status[7:4], status[7:4], 8'hFF};
       if (value !== 32'(word[VIEW_TURN+:16])) begin
         mismatches++;
         env.fail($sformatf(
