@@ -1293,6 +1293,7 @@ module tb_noc
       logic [31:0] got                                 [  RECORD_WORDS];
       logic [31:0] want                                [  RECORD_WORDS];
       bit          used                                [REGION_RECORDS];
+      logic [ 3:0] keep;
 
       // Compare the status, and for an enabled router the turn and bead registers
       read_window(tile, WIN_STATUS, value);
@@ -1306,9 +1307,15 @@ module tb_noc
                  "stage %0d router %0d STATUS 0x%08h, model 0x%08h", stage, tile, value, status));
       end
       if (!status[0]) continue;
-      // Compare the LBDR bits of connected neighbors only, because nothing else is received
+      // Compare the LBDR bits of connected neighbors and of the mesh edge, which read 0. A
+      // disabled neighbor's bits are left unchecked, because the specification gives none.
       read_window(tile, WIN_TURN, value);
-      value &= {16'h0, status[7:4], status[7:4], 8'hFF};
+      keep = status[7:4];
+      keep[NORTH] |= (tile / COLS == ROWS - 1);
+      keep[EAST] |= (tile % COLS == COLS - 1);
+      keep[SOUTH] |= (tile / COLS == 0);
+      keep[WEST] |= (tile % COLS == 0);
+      value &= {16'h0, keep, keep, 8'hFF};
       if (value !== 32'(word[VIEW_TURN+:16])) begin
         mismatches++;
         env.fail($sformatf(
