@@ -96,7 +96,8 @@ First review
      - high
      - The disabled set only grows until reset. Each recompute starts from
        the previous disabled set.
-     - *open*: directed retirement test with this pattern.
+     - ``retire_partition``, with the model's stages in
+       ``gen_window_tables.py``.
    * - 9
      - A harvested tile holds ``tvalid`` high without ``tlast`` forever, so
        its ingress never reaches a packet boundary and the next retirement
@@ -104,8 +105,7 @@ First review
      - high
      - A disabled node reports idle unconditionally and keeps its data path
        fenced. Refusals are not network activity.
-     - *open*: stuck disabled tile and unaccepted error port during another
-       tile's retirement.
+     - ``retire_stuck``.
    * - 10
      - A retired tile is reset with the block, comes back enabled, and its
        held request starts an epoch that cannot drain.
@@ -113,8 +113,9 @@ First review
      - The boot fault set is ``harvest_i | retire_req_i`` sampled when reset
        ends, and ``retire_ack_o`` rises at the end of boot for such tiles.
      - ``retire_at_boot`` checks boot sampling with the request held through
-       reset. *open*: retire at run time, then reset in mid-traffic with the
-       request held.
+       reset, ``retire_reset`` a run-time retirement followed by a reset in
+       traffic with the request held, and ``reset_mid_epoch`` a reset during
+       an epoch.
    * - 11
      - A block reset in mid-packet while the tile keeps beat 3 valid: the
        ingress takes it for a head.
@@ -129,8 +130,8 @@ First review
      - The header length is authoritative with a maximum of 16 flits. The
        worm ends at the length or at ``tlast``, whichever comes first, and a
        mismatch is answered with one error response.
-     - ``tlast_mismatch``, ``refusals``. *open*: maximum-length packets
-       during a retirement.
+     - ``tlast_mismatch``, ``refusals``, and ``retire_long`` with 16-flit
+       packets and late ``tlast`` during a retirement.
    * - 13
      - CI at ten minutes with about 2.9 million cells at default size and
        ``randomize()`` at about 100 calls per second.
@@ -188,4 +189,4 @@ Second review
      - high
      - A head that has not entered the network is held while the ingress is
        closed and checked against the node state in force when it reopens.
-     - *open*: error backpressure during a retirement.
+     - ``retire_err_stall``.

@@ -93,6 +93,31 @@ seed is derived from its name, so no seed is stored.
      - A tile retired while the others exchange traffic: the epoch phases,
        the acknowledge within 3,000 cycles, refusals from and to the tile
        afterwards, ``EPOCH`` and the router window
+   * - ``retire_load``, ``retire_long``
+     - 12x8 at 256 bits
+     - Retirement at 0.40 flits per tile per cycle with 4-flit and 16-flit
+       packets: cycles from the request to the first beat injected again
+       against 3,000, nothing lost
+   * - ``retire_reference``, ``retire_several``, ``retire_mid_epoch``
+     - 12x8 at 64 bits
+     - A retirement that moves M, three at once, and a request that arrives
+       in the drain phase and waits for a second epoch, with every router
+       window against the model
+   * - ``retire_partition``, ``retire_stuck``, ``retire_reset``
+     - 12x8 at 64 bits
+     - Design review findings 8, 9 and 10
+   * - ``reset_mid_epoch``, ``retire_err_stall``
+     - 4x4
+     - Reset during an epoch with the request held, and a head behind a full
+       error channel while its destination retires (S4)
+   * - ``retire_off``
+     - 4x4, ``RUNTIME_RETIRE`` 0
+     - A late request changes nothing and is not acknowledged
+   * - ``apb_windows``, ``apb_epoch_access``, ``apb_counters``
+     - 5x5, 4x4
+     - Every router register against the model after boot and after a
+       retirement, accesses during reset release, boot and an epoch, and
+       the counters against the traffic with freeze and clear
    * - ``smoke_default``, ``smoke_16x16``
      - 12x8 at 256 bits, 16x16 at 64 bits
      - Random traffic on the default and the largest mesh
@@ -169,11 +194,9 @@ throughput bound beside the measured figure.
 Not yet covered
 ---------------
 
-Two retirement tests are planned from the second review: a request-response
-tile model that must keep taking requests while its response waits, during a
-retirement (S2), and a head held behind an unaccepted error response while a
-retirement pauses the mesh, checked against the new map when the ingress
-reopens (S4). Bead migration, retirement, router windows, the formal proofs (credit conservation, worm contiguity and the grant bound on one
+A request-response tile model that must keep taking requests while its
+response waits, during a retirement (second review S2), is not written yet.
+Bead migration, the formal proofs (credit conservation, worm contiguity and the grant bound on one
 router, the bead controller on a six-node column, region formation on 4x4,
 bounded delivery on 3x3) and line and branch coverage are not yet run. The
 review table in ``design_review.rst`` marks each finding whose test waits for
