@@ -62,6 +62,14 @@ carries back-to-back worms at full link rate.
   tiles (`ERR_DST_DISABLED`) and from them (`ERR_SRC_DISABLED`).
 - A control tree with phase commands, quiet polls and a resume wave, and the
   APB4 global register window.
+- Run-time retirement (`RUNTIME_RETIRE`): a pause wave that closes every
+  ingress at a packet boundary, drain polls with sticky busy bits and the
+  lowest busy tile in the `DRAIN` register, the region phases again, the new
+  map and a resume wave that raises `retire_ack_o`.
+- Router register windows over the control tree: status, connectivity,
+  region records, masks, beads and bead limits, turn permissions, received
+  LBDR bits, and counters of flits per output, packets injected, ejected and
+  refused, length mismatches and bead moves, with clear and freeze.
 - Concurrent assertions in every unit: FIFO overflow, credit bounds, worm
   contiguity, lock exclusivity, empty legal set, stream and APB handshakes.
 
@@ -139,6 +147,5 @@ and 1 survives (below).
 | Router misses 480 MHz by 43 ps in the synthesis estimate | The region sideband toward `side_o` is logic after the region registers. Registering it changes the one-cycle exchange that the formation timers assume, so it was left for the next change to the region unit. |
 | Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
-| Run-time retirement and its build option | Not built. `retire_req_i` is sampled at boot only. |
-| Router register windows | Not built. Accesses end with `pslverr_o`. |
+| Run-time retirement does not disable the tile yet | The epoch runs (pause, drain, region phases, map, resume) and `retire_o` reaches the region unit, which does not apply it yet. The joined tile stays enabled and is never acknowledged, so `retire_runtime` and the retirement tests are known issues. |
 | Coverage, formal proofs, place and route | Not run in this release. |
