@@ -376,4 +376,8 @@ index, every router whose tile falls in that word ORs its disabled bit into
 collected word down with ``TREE_MAP`` and ``arg`` ``MAP_LOAD``, which every
 ``bk_epoch`` stores for its ingress. A router never shows ``PHASE_RESUME``. It
 enters ``PHASE_RUN`` as the resume command passes it, while the root shows the
-run phase from the cycle it sends that command.
+run phase from the cycle it sends that command. In an epoch a router enters
+``PHASE_PAUSE`` as the pause command passes it and stays there through the
+drain, so it never shows ``PHASE_DRAIN``. The region phases that follow start
+from ``PHASE_PAUSE`` as they start from ``PHASE_BOOT`` at boot, with
+``retire_o`` already high on the joined tiles.
