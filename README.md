@@ -91,9 +91,11 @@ multiply driven net). `.ci/run` installs what these need and calls `make ci`.
 `make synth` synthesizes the default mesh and `make synth-router` one router.
 
 `make test` holds 115 reference-model tests (two of them the exhaustive
-proofs, one an expected failure listed below), the register header check, 80
-simulation tests (71 pass, 9 throughput measurements are known issues) and
-the 30 mutants. `.ci/run` took 543 s and 590 s in two runs on an 8-core machine.
+proofs, one an expected failure listed below), the register header check, 97
+simulation tests (75 pass, 22 are known issues: 9 throughput measurements and
+13 retirement and router window tests, listed below) and the 30 mutants.
+`.ci/run` took 543 s and 590 s in two runs on an 8-core machine, before the
+retirement tests were added.
 The tool bindings are in `tools/` (see `tools/README.rst`).
 
 ## Measured results
@@ -147,5 +149,5 @@ and 1 survives (below).
 | Router misses 480 MHz by 43 ps in the synthesis estimate | The region sideband toward `side_o` is logic after the region registers. Registering it changes the one-cycle exchange that the formation timers assume, so it was left for the next change to the region unit. |
 | Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
-| Run-time retirement does not disable the tile yet | The epoch runs (pause, drain, region phases, map, resume) and `retire_o` reaches the region unit, which does not apply it yet. The joined tile stays enabled and is never acknowledged, so `retire_runtime` and the retirement tests are known issues. |
+| Run-time retirement does not disable the tile yet | The epoch runs (pause, drain, region phases, map, resume) and `retire_o` reaches the region unit, which does not apply it yet. The joined tile stays enabled and is never acknowledged, so `retire_runtime` and the retirement tests are known issues. The window tests also expect bead limits, which are not built. |
 | Coverage, formal proofs, place and route | Not run in this release. |
