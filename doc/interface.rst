@@ -353,17 +353,19 @@ before it, must not be offered again after it.
 
 During boot the block forms its fault regions from the tiles whose
 ``harvest_i`` or ``retire_req_i`` was high at the end of reset. The epoch
-register shows the phases in turn: boot, formation, classification,
-extension, map and resume. Formation disables further tiles by the rules of
-``routing.rst``. A disabled tile refuses its own packets with
+register shows the phases in turn: boot, then formation and cut once or twice,
+then classification, extension, map and resume. Formation disables further
+tiles by the rules of ``routing.rst``, and the cut phase gives up one side of
+a region that cuts the mesh in two. A disabled tile refuses its own packets with
 ``ERR_SRC_DISABLED``, every ingress refuses packets addressed to it with
 ``ERR_DST_DISABLED``, and the disabled map used for that check is in force
 from the end of boot. With ``D = (ROWS-1) + (COLS-1)`` and
 ``W = ceil(COLS*ROWS/32)`` the epoch register reads the run phase at most
-``2*D + 3*COLS*ROWS + W*(2*D + 3) + 20*(2*D + 4)`` cycles after ``rst_ni``
-rises (1,241 cycles at the default size), as soon as the root has sent the
-resume command. A mesh without faults boots in about
-``17*D + 44 + W*(2*D + 3)`` cycles (467 at the default size). The command
+``6*COLS*ROWS + 35*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
+(2,093 cycles at the default size), as soon as the root has sent the resume
+command. The bound allows two formation and cut pairs, each pass ending within
+four polls of ``2*D + 4`` cycles after its last change, and the pass bounds
+of the Region phases section of the microarchitecture document. The command
 then travels one router a cycle, so a tile's boot ends, its ingress opens and
 its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
@@ -409,7 +411,7 @@ each step (values in the table of epoch phases).
        sends a drain poll every ``2*D + 4`` cycles and ends the step after
        two consecutive polls that find every router idle.
    * - Recompute
-     - Form to extend
+     - Form, cut, class, extend
      - The fault regions are formed again from the previous disabled set
        plus the tiles that joined, as at boot (``routing.rst``, Formation),
        and the beads are placed again at their initial positions.
@@ -467,13 +469,13 @@ can inject again, at 40 % offered load on the default mesh with nothing lost.
      - 20
    * - Drain of the packets in the network
      - traffic
-     - 1,579 left of the target
+     - 727 left of the target
    * - Two idle polls after the drain
      - ``3*(2*D + 4)``
      - 120
-   * - Formation, classification, extension and map
+   * - Formation, cut, classification, extension and map
      - the boot bound of section Reset
-     - 1,241
+     - 2,093
    * - Resume wave to the far corner
      - ``D + 2``
      - 20
@@ -560,7 +562,7 @@ Epoch phases (``EPOCH[3:0]``):
    * - 0
      - Boot (node state settling)
    * - 1
-     - Form (formation of fault regions)
+     - Form (formation rules and region boxes)
    * - 2
      - Class (region types and ring positions)
    * - 3
@@ -575,9 +577,11 @@ Epoch phases (``EPOCH[3:0]``):
      - Pause (the pause command crosses the tree)
    * - 8
      - Drain (the network empties)
+   * - 9
+     - Cut (partition of the mesh by a region from edge to edge)
 
-In an epoch the phases run from pause and drain through form, class, extend
-and map to resume and run.
+In an epoch the phases run from pause and drain through form and cut (as
+often as at boot), class, extend and map to resume and run.
 
 If formation disables every tile (for example the two diagonal tiles of a
 2x2 mesh), boot still ends and every ingress refuses its packets with

@@ -30,25 +30,11 @@ module bk_region
   output bead_limit_t                       limit_o
 );
 
-  localparam int unsigned TILES = COLS * ROWS;
-  localparam int unsigned DEPTH = (COLS - 1) + (ROWS - 1);
-
   // Every router samples its fault at the first edge after reset, and the
   // neighbors' alive registers arrive one edge later, so ready_o says the boot
   // status of this node and its neighbors is in place for formation.
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-
-  // A partition is decided on the final box of its rectangle, but no node can
-  // see when the rules have stopped, so the cut waits a bound counted from
-  // the node's own start of PHASE_FORM. Entry skew is at most DEPTH, the
-  // rules add a node at least every second cycle until they stop, and a box
-  // then crosses its component in fewer than TILES cycles. A node disabled by
-  // a rule after RULES_DONE can only have been reached by a cut, so it counts
-  // as sacrificed.
-  localparam int unsigned RULES_DONE = DEPTH + 2 * TILES;
-  localparam int unsigned CUT_WAIT = RULES_DONE + DEPTH + TILES;
-  localparam int unsigned WAIT_W = $clog2(CUT_WAIT + 1);
 
   localparam logic [COORD_W-1:0] TOP_ROW = COORD_W'(ROWS - 1);
   localparam logic [COORD_W-1:0] EAST_COL = COORD_W'(COLS - 1);
@@ -76,8 +62,6 @@ module bk_region
   logic         [NUM_DIRS-1:0] relay_q;
   logic         [NUM_DIRS-1:0] flood_d;
   logic         [NUM_DIRS-1:0] flood_q;
-  logic         [  WAIT_W-1:0] wait_d;
-  logic         [  WAIT_W-1:0] wait_q;
   epoch_phase_e                phase_q;
   logic                        changed_d;
   logic                        changed_q;
@@ -92,9 +76,9 @@ module bk_region
   logic                        ready_q;
 
   logic                        forming;
-  logic                        form_start;
-  logic                        rules_done;
-  logic                        cut_ready;
+  logic                        cutting;
+  logic                        recompute;
+  logic                        retiring;
   logic         [NUM_DIRS-1:0] nbr_disabled;
   logic         [NUM_DIRS-1:0] far_disabled;
   logic         [NUM_DIRS-1:0] flood_in;
@@ -112,9 +96,10 @@ module bk_region
   logic                        west_smaller;
   logic                        south_smaller;
   logic         [NUM_DIRS-1:0] cut_dir;
-  logic                        pending;
   logic                        ring_change;
-  region_side_t [NUM_DIRS-1:0] ring_side;
+  region_side_t [NUM_DIRS-1:0] ring_next;
+  region_side_t [NUM_DIRS-1:0] rside_d;
+  region_side_t [NUM_DIRS-1:0] rside_q;
 
   function automatic int unsigned opposite(input int unsigned dir);
     return (dir + 2) % NUM_DIRS;
@@ -141,20 +126,15 @@ module bk_region
     return c;
   endfunction
 
-  // Track phase entries
-  assign forming    = phase_i == PHASE_FORM;
-  assign form_start = forming && phase_q != PHASE_FORM;
-  assign rules_done = 32'(wait_q) >= RULES_DONE;
-  assign cut_ready  = 32'(wait_q) == CUT_WAIT;
+  // The rules and the boxes run in PHASE_FORM, the partition floods in
+  // PHASE_CUT, which the root enters only once the boxes have stopped growing
+  assign forming            = phase_i == PHASE_FORM;
+  assign cutting            = phase_i == PHASE_CUT;
 
-  always_comb begin
-    wait_d = wait_q;
-    if (form_start) begin
-      wait_d = '0;
-    end else if (forming && !cut_ready) begin
-      wait_d = wait_q + 1'b1;
-    end
-  end
+  // A formation after the run phase starts from the disabled set it leaves and
+  // adds the tiles whose retirement this epoch has taken
+  assign recompute          = forming && phase_q inside {PHASE_RUN, PHASE_PAUSE, PHASE_DRAIN};
+  assign retiring           = recompute && retire_i && !sacrificed_q;
 
   // Find neighbors inside the mesh
   assign inside_mesh[NORTH] = coord_i.y != TOP_ROW;
@@ -192,7 +172,7 @@ module bk_region
               && (two_faulty || (horizontal && far_vertical) || (vertical && far_horizontal));
   end
 
-  assign flooded = forming && (flood_in != '0);
+  assign flooded = cutting && (flood_in != '0);
 
   // Grow the box of the faulty component
   assign box_base = disabled_q ? box_q : box_t'{low: coord_i, high: coord_i};
@@ -221,8 +201,6 @@ module bk_region
     end
   end
 
-  assign pending = forming && !cut_ready && (cut_dir != '0);
-
   // Sample the boot fault set once, then form
   always_comb begin
     sampled_d    = sampled_q;
@@ -239,13 +217,19 @@ module bk_region
       disabled_d  = harvest_i || retire_req_i;
       box_d       = '{low: coord_i, high: coord_i};
     end else if (forming) begin
-      disabled_d   = disabled_q || rule_fires || flooded;
-      sacrificed_d = sacrificed_q || (!disabled_q && (flooded || (rule_fires && rules_done)));
+      disabled_d = disabled_q || rule_fires || retiring;
+      retired_d  = retired_q || retiring;
       if (disabled_d) begin
         box_d = box_merged;
       end
+      if (recompute) begin
+        flood_d = '0;
+      end
+    end else if (cutting) begin
+      disabled_d   = disabled_q || flooded;
+      sacrificed_d = sacrificed_q || (!disabled_q && flooded);
       for (int dir = 0; dir < NUM_DIRS; dir++) begin
-        flood_d[dir] = flood_q[dir] || flood_in[opposite(dir)] || (cut_ready && cut_dir[dir]);
+        flood_d[dir] = flood_q[dir] || flood_in[opposite(dir)] || cut_dir[dir];
       end
     end
   end
@@ -278,7 +262,6 @@ module bk_region
       box_q        <= '0;
       relay_q      <= '0;
       flood_q      <= '0;
-      wait_q       <= '0;
       phase_q      <= PHASE_BOOT;
       changed_q    <= 1'b1;
       conn_q       <= '0;
@@ -295,7 +278,6 @@ module bk_region
       box_q        <= box_d;
       relay_q      <= relay_d;
       flood_q      <= flood_d;
-      wait_q       <= wait_d;
       phase_q      <= phase_i;
       changed_q    <= changed_d;
       conn_q       <= conn_d;
@@ -319,24 +301,37 @@ module bk_region
     .enabled_i     (status_o.enabled),
     .nbr_disabled_i(nbr_disabled),
     .rside_i       (rside_i),
-    .rside_o       (ring_side),
+    .rside_next_o  (ring_next),
     .rec_o         (rec_o),
     .mask_o        (mask_o),
+    .limit_o       (limit_o),
     .change_o      (ring_change)
   );
 
-  // Drive the exchange from registers only
+  // Register the exchange with the values the state takes at this edge, so
+  // that every sideband bit leaves a register and a neighbor still sees each
+  // change one cycle after it is made
   always_comb begin
     for (int dir = 0; dir < NUM_DIRS; dir++) begin
-      rside_o[dir]           = ring_side[dir];
-      rside_o[dir].relay     = relay_q[opposite(dir)];
-      rside_o[dir].sacrifice = flood_q[dir];
-      if (disabled_q) begin
-        rside_o[dir].low  = box_q.low;
-        rside_o[dir].high = box_q.high;
+      rside_d[dir]           = ring_next[dir];
+      rside_d[dir].relay     = relay_d[opposite(dir)];
+      rside_d[dir].sacrifice = flood_d[dir];
+      if (disabled_d) begin
+        rside_d[dir].low  = box_d.low;
+        rside_d[dir].high = box_d.high;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rside_q <= '0;
+    end else begin
+      rside_q <= rside_d;
+    end
+  end
+
+  assign rside_o = rside_q;
 
   // Status and connectivity
   assign status_o = '{
@@ -347,7 +342,7 @@ module bk_region
       };
   assign alive_o = alive_q;
   assign conn_o = conn_q;
-  assign quiet_o = !changed_q && !pending;
+  assign quiet_o = !changed_q;
 
   // Place the beads at the segment ends
   assign cw_init_o = conn_q[SOUTH] ? BEAD_BELOW : BEAD_HERE;
@@ -355,10 +350,21 @@ module bk_region
   assign bead_init_o = bead_init_q;
   assign ready_o = ready_q;
 
-  // Pins and bounds, and run-time retirement, are not built yet
-  assign limit_o = '0;
-  logic unused_retire;
-  assign unused_retire = retire_i;
+  // The sideband shows this node's own formation state
+  for (genvar dir = 0; dir < NUM_DIRS; dir++) begin : g_side_check
+    a_side_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rside_o[dir].relay == relay_q[opposite(
+        dir
+    )] && rside_o[dir].sacrifice == flood_q[dir] &&
+        (!disabled_q || (rside_o[dir].low == box_q.low && rside_o[dir].high == box_q.high)))
+    else
+      $error(
+          "bk_region: node (%0d,%0d) sideband toward %0d disagrees with its state",
+          coord_i.x,
+          coord_i.y,
+          dir
+      );
+  end
 
   // Status consistency
   a_enabled_not_faulty :
@@ -393,18 +399,25 @@ module bk_region
   a_fault_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q |=> $stable(
       harvested_q
-  ) && $stable(
+  ) && (retired_q == $past(
       retired_q
-  ))
-  else $error("bk_region: sampled fault set changed before reset");
+  ) || $past(
+      retiring
+  )))
+  else $error("bk_region: fault set changed other than by a retirement");
+
+  a_retire_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retiring |=> status_o.retired && !status_o.enabled)
+  else $error("bk_region: node (%0d,%0d) kept its retirement out", coord_i.x, coord_i.y);
 
   // The disabled set and the boxes only grow
   a_disabled_monotone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disabled_q |=> disabled_q && $stable(
       status_o.harvested
-  ) && $stable(
+  ) && (status_o.retired || !$past(
       status_o.retired
-  ) && (status_o.sacrificed || !$past(
+  )) && (status_o.sacrificed || !$past(
       status_o.sacrificed
   )))
   else $error("bk_region: node (%0d,%0d) came back or lost its status", coord_i.x, coord_i.y);
@@ -437,22 +450,27 @@ module bk_region
         box_q.high.y
     );
 
-  // Formation changes nothing outside its phase
+  // The rules and boxes change nothing outside PHASE_FORM, the floods nothing
+  // outside PHASE_CUT
   a_form_in_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !forming |=> $stable(
-      disabled_q
-  ) && $stable(
-      box_q
-  ) && $stable(
-      flood_q
-  ))
-  else $error("bk_region: node (%0d,%0d) formed outside PHASE_FORM", coord_i.x, coord_i.y);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sampled_q && !forming |=> $stable(box_q))
+  else $error("bk_region: node (%0d,%0d) grew its box outside PHASE_FORM", coord_i.x, coord_i.y);
 
-  // A phase ends only when the node is quiet
-  a_cut_not_pending :
+  a_disable_in_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q == PHASE_FORM && phase_i != PHASE_FORM |-> !pending)
-  else $error("bk_region: node (%0d,%0d) left PHASE_FORM before its cut", coord_i.x, coord_i.y);
+    sampled_q && !forming && !cutting |=> $stable(
+      disabled_q
+  ))
+  else $error("bk_region: node (%0d,%0d) disabled outside formation", coord_i.x, coord_i.y);
+
+  a_cut_in_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sampled_q && !cutting |=> (flood_q == '0 || $stable(
+      flood_q
+  )) && $stable(
+      sacrificed_q
+  ))
+  else $error("bk_region: node (%0d,%0d) flooded outside PHASE_CUT", coord_i.x, coord_i.y);
 
   // Beads
   a_bead_init_entry :

@@ -70,6 +70,7 @@
 #define BK_PHASE_RUN           6u
 #define BK_PHASE_PAUSE         7u
 #define BK_PHASE_DRAIN         8u
+#define BK_PHASE_CUT           9u
 
 /* Router window offsets */
 #define BK_RTR_STATUS_OFFSET       0x000u
