@@ -149,5 +149,5 @@ and 1 survives (below).
 | Router misses 480 MHz by 43 ps in the synthesis estimate | The region sideband toward `side_o` is logic after the region registers. Registering it changes the one-cycle exchange that the formation timers assume, so it was left for the next change to the region unit. |
 | Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
-| Run-time retirement does not disable the tile yet | The epoch runs (pause, drain, region phases, map, resume) and `retire_o` reaches the region unit, which does not apply it yet. The joined tile stays enabled and is never acknowledged, so `retire_runtime` and the retirement tests are known issues. The window tests also expect bead limits, which are not built. |
+| Retirement and router window tests of the top-level testbench | They reject the cut phase (9) in their epoch phase order, and the window tests expect other bead limits than the region unit drives. `retire_runtime` passes. |
 | Coverage, formal proofs, place and route | Not run in this release. |
