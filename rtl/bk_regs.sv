@@ -46,7 +46,8 @@ module bk_regs
   logic                                         mapped;
   logic [     TREE_DATA_W-1:0]                  read_value;
   logic                                         ctrl_write;
-  logic                                         clear;
+  logic                                         clear_d;
+  logic                                         clear_q;
   logic                                         freeze_q;
   logic [        COUNTERS-1:0]                  event_d;
   logic [        COUNTERS-1:0]                  event_q;
@@ -148,15 +149,20 @@ module bk_regs
   assign rerr_o     = rerr_q;
   assign rdata_o    = rdata_q;
 
-  // Write the control register
+  // Write the control register. The clear is registered before it reaches
+  // the counters, to keep the address compare off their inputs.
   assign ctrl_write = addressed && write && word == WORD_CTRL;
-  assign clear      = ctrl_write && tree_down_i.wdata[CTRL_CLEAR_BIT];
+  assign clear_d    = ctrl_write && tree_down_i.wdata[CTRL_CLEAR_BIT];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freeze_q <= 1'b0;
-    end else if (ctrl_write) begin
-      freeze_q <= tree_down_i.wdata[CTRL_FREEZE_BIT];
+      clear_q  <= 1'b0;
+    end else begin
+      clear_q <= clear_d;
+      if (ctrl_write) begin
+        freeze_q <= tree_down_i.wdata[CTRL_FREEZE_BIT];
+      end
     end
   end
 
@@ -185,7 +191,7 @@ module bk_regs
       count_q <= '0;
     end else begin
       for (int unsigned index = 0; index < COUNTERS; index++) begin
-        if (clear) begin
+        if (clear_q) begin
           count_q[index] <= '0;
         end else if (event_q[index] && !freeze_q) begin
           count_q[index] <= count_q[index] + COUNT_W'(1'b1);
