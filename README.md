@@ -91,9 +91,9 @@ multiply driven net). `.ci/run` installs what these need and calls `make ci`.
 `make synth` synthesizes the default mesh and `make synth-router` one router.
 
 `make test` holds 115 reference-model tests (two of them the exhaustive
-proofs, one an expected failure listed below), the register header check, 97
-simulation tests (75 pass, 22 are known issues: 9 throughput measurements and
-13 retirement and router window tests, listed below) and the 30 mutants.
+proofs, one an expected failure listed below), the register header check, 101
+simulation tests (80 pass, 21 are known issues: 9 throughput measurements and
+12 retirement and router window tests, listed below) and the 30 mutants.
 `.ci/run` took 543 s and 590 s in two runs on an 8-core machine, before the
 retirement tests were added.
 The tool bindings are in `tools/` (see `tools/README.rst`).
@@ -107,6 +107,7 @@ The tool bindings are in `tools/` (see `tools/README.rst`).
 | Back-to-back 4-flit worms on one link, depth 4 | 1.0 flit per cycle | 1.000 | `make test` (`perf_line_rate_depth4`) |
 | Back-to-back 4-flit worms on one link, depth 2 | 0.5 flit per cycle | 0.500 | `make test` (`perf_line_rate_depth2`) |
 | Saturation throughput, uniform random, 4-flit packets, 12x8, 256 bits, no faults | 0.30 flits per node per cycle | 0.163 (missed) | `make test` (`perf_saturation`) |
+| Retirement of one tile at 0.40 flits per tile per cycle, 4-flit packets, 12x8, 256 bits | 3,000 cycles from request to resumed injection | 960 cycles to the run phase at the root (drain 242) | `make test` (`retire_load`, phase trace in its log; the test itself is a known issue) |
 
 Throughput per enabled tile with 10 % of the tiles harvested (ten faulty
 tiles on the default mesh, fixed patterns `harvest-0` to `harvest-7`), target
@@ -125,13 +126,14 @@ Synthesis at the slow ASAP7 corner against 480 MHz (2083 ps), measured by
 
 | Top | Cells | Registers | Area (um2) | Clock by the layout estimate |
 |---|---|---|---|---|
-| `bk_router`, default width | 34,642 | 8,399 | 5,069 | missed by 43 ps |
+| `bk_router`, default width | 37,062 | 8,784 | 5,352 | met with 20 ps to spare |
 | `bk_noc`, 12x8 at 256 bits, router kept | 3,407,652 | 806,581 | 490,498 | met with 61 ps to spare |
 
-The router's latest path runs from the region unit's disabled flag through
-the region sideband to `side_o`. Before fault regions were added the router
-met the clock with 39 ps to spare by the same estimate. Place and route has
-not been run.
+The router row includes run-time retirement and the router windows, the
+mesh row was measured before them. By ideal clocks the router's worst path
+runs 167 ps late, from `coord_i` into the region unit's change flag, which
+the layout estimate does not see because `coord_i` is a constant in the
+mesh. Place and route has not been run.
 
 The 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, 15
 in control logic, spread over all seven units) run in `make test`: 27 are
