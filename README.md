@@ -148,8 +148,9 @@ and 1 survives (below).
 | Harvest throughput 0.05 to 0.14 against 0.20 | Per enabled tile, on all eight fixed patterns. The beads stay at their initial positions, and the model's channel-load bound at those positions is already below 0.20 on every pattern. |
 | Deadlock around an FB-4 with regions above and below its east column | The model finds a ring of waits on a 6x10 mesh with tiles (3,0), (0,5), (2,5), (4,5) and (4,8) faulty, at the initial beads. No local rule fixes it. A mesh with such a pattern can hang. It is kept as an expected failure in `dv/model/test_regions.py`, and no top-level test covers it. The 5x5 proof of every pattern of up to three faults and the 12x8 harvest patterns are not affected. |
 | A mesh whose formation disables every tile | Specified (every packet is refused) but not tested. |
-| Router misses 480 MHz by 43 ps in the synthesis estimate | The region sideband toward `side_o` is logic after the region registers. Registering it changes the one-cycle exchange that the formation timers assume, so it was left for the next change to the region unit. |
 | Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
 | Retirement and router window tests of the top-level testbench | They reject the cut phase (9) in their epoch phase order, and the window tests expect other bead limits than the region unit drives. `retire_runtime` passes. |
+| Injection between back-to-back epochs | When a further retire request waits as an epoch resumes, the next epoch starts in the following cycle, so each ingress is open for about two cycles between them. A run of requests arriving one by one keeps injection closed for about 1,000 cycles each on the default mesh. |
+| A tile stuck in the middle of a packet, or not accepting ejected packets | Holds the drain forever, as specified. The epoch register sets `TIMEOUT` after its bound and `DRAIN` names the lowest busy tile, but the epoch cannot be abandoned short of reset. |
 | Coverage, formal proofs, place and route | Not run in this release. |
