@@ -354,18 +354,23 @@ before it, must not be offered again after it.
 During boot the block forms its fault regions from the tiles whose
 ``harvest_i`` or ``retire_req_i`` was high at the end of reset. The epoch
 register shows the phases in turn: boot, then formation and cut once or twice,
-then classification, extension, map and resume. Formation disables further
-tiles by the rules of ``routing.rst``, and the cut phase gives up one side of
-a region that cuts the mesh in two. A disabled tile refuses its own packets with
+classification, join and cut, then extension, map and resume. Formation
+disables further tiles by the rules of ``routing.rst``, the cut phase gives up
+one side of a region that cuts the mesh in two, and the join phase with the
+cut after it joins a west-edge region with the regions on one side. When a
+join disables tiles, the phases from formation to the cut after the join
+repeat. A disabled tile refuses its own packets with
 ``ERR_SRC_DISABLED``, every ingress refuses packets addressed to it with
 ``ERR_DST_DISABLED``, and the disabled map used for that check is in force
 from the end of boot. With ``D = (ROWS-1) + (COLS-1)`` and
 ``W = ceil(COLS*ROWS/32)`` the epoch register reads the run phase at most
-``6*COLS*ROWS + 35*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
-(2,093 cycles at the default size), as soon as the root has sent the resume
-command. The bound allows two formation and cut pairs, each pass ending within
-four polls of ``2*D + 4`` cycles after its last change, and the pass bounds
-of the Region phases section of the microarchitecture document. The command
+``6*COLS*ROWS + 45*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
+(2,493 cycles at the default size), plus ``6*COLS*ROWS + 32*(2*D + 4)`` for
+each join round that disables tiles, as soon as the root has sent the resume
+command. The bound allows two formation and cut pairs per round, each pass
+ending within four polls of ``2*D + 4`` cycles after its last change, and the
+pass bounds of the Region phases section of the microarchitecture document.
+There are fewer join rounds than twice the number of regions. The command
 then travels one router a cycle, so a tile's boot ends, its ingress opens and
 its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
@@ -411,7 +416,7 @@ each step (values in the table of epoch phases).
        sends a drain poll every ``2*D + 4`` cycles and ends the step after
        two consecutive polls that find every router idle.
    * - Recompute
-     - Form, cut, class, extend
+     - Form, cut, class, join, extend
      - The fault regions are formed again from the previous disabled set
        plus the tiles that joined, as at boot (``routing.rst``, Formation),
        and the beads are placed again at their initial positions.
@@ -454,6 +459,9 @@ With ``D = (ROWS-1) + (COLS-1)`` the steps take at most the following
 cycles, apart from the drain, which depends on the traffic. The target is
 3,000 cycles from the rise of ``retire_req_i`` to the first beat that a tile
 can inject again, at 40 % offered load on the default mesh with nothing lost.
+The bounds leave 327 cycles of it to the drain, and none when a join round
+disables tiles, so the target rests on the region phases ending well inside
+their bounds, as they do for a single retired tile.
 
 .. list-table::
    :header-rows: 1
@@ -469,13 +477,13 @@ can inject again, at 40 % offered load on the default mesh with nothing lost.
      - 20
    * - Drain of the packets in the network
      - traffic
-     - 727 left of the target
+     - 327 left of the target
    * - Two idle polls after the drain
      - ``3*(2*D + 4)``
      - 120
-   * - Formation, cut, classification, extension and map
+   * - Formation, cut, classification, join, extension and map
      - the boot bound of section Reset
-     - 2,093
+     - 2,493, and 1,856 more for each join round that disables tiles
    * - Resume wave to the far corner
      - ``D + 2``
      - 20
@@ -578,10 +586,14 @@ Epoch phases (``EPOCH[3:0]``):
    * - 8
      - Drain (the network empties)
    * - 9
-     - Cut (partition of the mesh by a region from edge to edge)
+     - Cut (partition of the mesh by a region from edge to edge, and the
+       columns of a join)
+   * - 10
+     - Join (shadow join of west-edge regions)
 
-In an epoch the phases run from pause and drain through form and cut (as
-often as at boot), class, extend and map to resume and run.
+In an epoch the phases run from pause and drain through the region phases as
+at boot (form, cut, class, join, extend, each as often as at boot) and map to
+resume and run.
 
 If formation disables every tile (for example the two diagonal tiles of a
 2x2 mesh), boot still ends and every ingress refuses its packets with

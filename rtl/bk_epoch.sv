@@ -333,8 +333,9 @@ module bk_epoch
     tree_down_i.cmd == TREE_PHASE |->
       (phase_q inside {PHASE_BOOT, PHASE_PAUSE} && phase_d == PHASE_FORM)
       || (phase_q == PHASE_FORM && phase_d == PHASE_CUT)
-      || (phase_q == PHASE_CUT && phase_d inside {PHASE_FORM, PHASE_CLASS})
-      || (phase_q == PHASE_CLASS && phase_d == PHASE_EXTEND)
+      || (phase_q == PHASE_CUT && phase_d inside {PHASE_FORM, PHASE_CLASS, PHASE_EXTEND})
+      || (phase_q == PHASE_CLASS && phase_d == PHASE_JOIN)
+      || (phase_q == PHASE_JOIN && phase_d == PHASE_CUT)
       || (phase_q == PHASE_EXTEND && phase_d == PHASE_MAP))
   else $error("bk_epoch: phase %0d follows phase %0d", tree_down_i.arg, phase_q);
 
@@ -348,7 +349,8 @@ module bk_epoch
 
   a_poll_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    poll |-> phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND, PHASE_PAUSE})
+    poll |-> phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND,
+                             PHASE_PAUSE})
   else $error("bk_epoch: poll in phase %0d", phase_q);
 
   a_poll_spacing :
@@ -358,7 +360,7 @@ module bk_epoch
   // A drained network stays empty, with every credit home, until the resume
   a_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP} |-> node_idle)
+    phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN, PHASE_EXTEND, PHASE_MAP} |-> node_idle)
   else $error("bk_epoch: router (%0d,%0d) busy after the drain", coord_i.x, coord_i.y);
 
   // Map words only in the map phase, each loaded before resume

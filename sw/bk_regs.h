@@ -71,6 +71,7 @@
 #define BK_PHASE_PAUSE         7u
 #define BK_PHASE_DRAIN         8u
 #define BK_PHASE_CUT           9u
+#define BK_PHASE_JOIN          10u
 
 /* Router window offsets */
 #define BK_RTR_STATUS_OFFSET       0x000u
