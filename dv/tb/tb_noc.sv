@@ -978,6 +978,11 @@ module tb_noc
 
   // Count flits per router output and ejected packets for the counter registers
   int unsigned link_count[TILES][NUM_DIRS];
+
+  // Note the link flits since the beads were last placed, because bead migration moves them
+  // under traffic
+  longint unsigned link_total;
+  longint unsigned bead_mark;
   int unsigned ejected_at[TILES];
   int unsigned eject_flits_at[TILES];
 
@@ -1085,13 +1090,18 @@ module tb_noc
     if (!rst_n) begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
         for (int unsigned dir = 0; dir < NUM_DIRS; dir++) link_count[tile][dir] = 0;
+        link_total           = 0;
+        bead_mark            = 0;
         ejected_at[tile]     = 0;
         eject_flits_at[tile] = 0;
       end
     end else begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
         for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
-          if (dut.link_out_ctl[tile][dir].valid) link_count[tile][dir]++;
+          if (dut.link_out_ctl[tile][dir].valid) begin
+            link_count[tile][dir]++;
+            link_total++;
+          end
         end
         if (ej_tvalid[tile] && ej_tready[tile]) begin
           eject_flits_at[tile]++;
@@ -1123,6 +1133,7 @@ module tb_noc
       if (env.tile_disabled[tile]) env.tile_changing[tile] = 1'b0;
     end
     env.route_around = 1'b1;
+    bead_mark        = link_total;
     if (env.check_grants) begin
       env.check_grants = 1'b0;
       $display("grant-legality monitor off: its legal sets are those of the boot regions");
@@ -1286,6 +1297,7 @@ module tb_noc
   // Compare every region register of the router windows with the model at one stage
   task automatic check_windows(int unsigned stage);
     int unsigned mismatches = 0;
+    bit          beads_placed = (link_total == bead_mark);
     for (int unsigned tile = 0; tile < TILES; tile++) begin
       logic [63:0] word = view(stage, tile);
       logic [31:0] value;
@@ -1316,6 +1328,9 @@ module tb_noc
       keep[SOUTH] |= (tile / COLS == 0);
       keep[WEST] |= (tile % COLS == 0);
       value &= {16'h0, keep, keep, 8'hFF};
+
+      // Compare only the masks once traffic may have moved the beads since they were placed
+      if (!beads_placed) value[15:4] = word[VIEW_TURN+4+:12];
       if (value !== 32'(word[VIEW_TURN+:16])) begin
         mismatches++;
         env.fail($sformatf(
@@ -1327,6 +1342,7 @@ module tb_noc
                  ));
       end
       read_window(tile, WIN_BEAD, value);
+      if (!beads_placed) value[5:0] = word[VIEW_BEAD+:6];
       if (value !== 32'(word[VIEW_BEAD+:12])) begin
         mismatches++;
         env.fail($sformatf(
@@ -1366,8 +1382,8 @@ module tb_noc
         end
       end
     end
-    $display("cycle %0d: router windows of stage %0d compared, %0d mismatches", env.cycle, stage,
-             mismatches);
+    $display("cycle %0d: router windows of stage %0d compared%s, %0d mismatches", env.cycle, stage,
+             beads_placed ? "" : " without bead positions after traffic", mismatches);
   endtask
 
   // Retire under uniform random load on the scenario's single stage and time it
