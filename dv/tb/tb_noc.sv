@@ -1547,6 +1547,37 @@ module tb_noc
                refused
                ));
     end
+
+    // Request a sacrificed tile and a tile retired before: no epoch, acknowledged at once
+    request_disabled(0);
+    request_disabled(3 * COLS + 6);
+    check_epoch_count(1);
+  endtask
+
+  // Raise the request of a disabled tile while the block runs and expect its acknowledge
+  // within two cycles, seen one edge later here, and no epoch
+  task automatic request_disabled(int unsigned tile);
+    longint unsigned raised;
+    if (!env.tile_disabled[tile]) begin
+      env.fail($sformatf("tile %0d is not disabled", tile));
+      return;
+    end
+    @(negedge clk);
+    retire_req[tile]   = 1'b1;
+    ack_expected[tile] = 1'b1;
+    raised             = env.cycle;
+    repeat (8) @(posedge clk);
+    if (!retire_ack[tile]) begin
+      env.fail($sformatf("disabled tile %0d not acknowledged 8 cycles after its request", tile));
+    end else if (ack_cycle[tile] - raised > 3) begin
+      env.fail($sformatf(
+               "disabled tile %0d acknowledged %0d cycles after its request",
+               tile,
+               ack_cycle[tile] - raised
+               ));
+    end
+    $display("cycle %0d: request of disabled tile %0d acknowledged after %0d cycles", env.cycle,
+             tile, ack_cycle[tile] - raised);
   endtask
 
   // Retire while a harvested tile never ends its packet and one error channel stays full
@@ -1597,6 +1628,8 @@ module tb_noc
     drain("traffic after the retirement");
     check_epoch_count(1);
     check_refusals(1);
+    request_disabled(stuck);
+    check_epoch_count(1);
   endtask
 
   // Retire at run time, then reset the block alone with the request held
