@@ -331,9 +331,11 @@ module bk_epoch
   a_phase_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tree_down_i.cmd == TREE_PHASE |->
-      (phase_d == PHASE_FORM && phase_q inside {PHASE_BOOT, PHASE_PAUSE})
-      || (phase_d inside {PHASE_CUT, PHASE_CLASS, PHASE_EXTEND, PHASE_MAP}
-          && phase_q inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_EXTEND}))
+      (phase_q inside {PHASE_BOOT, PHASE_PAUSE} && phase_d == PHASE_FORM)
+      || (phase_q == PHASE_FORM && phase_d == PHASE_CUT)
+      || (phase_q == PHASE_CUT && phase_d inside {PHASE_FORM, PHASE_CLASS})
+      || (phase_q == PHASE_CLASS && phase_d == PHASE_EXTEND)
+      || (phase_q == PHASE_EXTEND && phase_d == PHASE_MAP))
   else $error("bk_epoch: phase %0d follows phase %0d", tree_down_i.arg, phase_q);
 
   a_resume_phase :
