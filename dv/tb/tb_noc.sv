@@ -1165,6 +1165,7 @@ module tb_noc
     ranks[PHASE_PAUSE_VALUE]  = 1;
     ranks[PHASE_DRAIN_VALUE]  = 2;
     ranks[PHASE_FORM_VALUE]   = 3;
+    ranks[PHASE_CUT_VALUE]    = 3;
     ranks[2]                  = 4;
     ranks[PHASE_EXTEND_VALUE] = 5;
     ranks[PHASE_MAP_VALUE]    = 6;
