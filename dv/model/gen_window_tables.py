@@ -26,6 +26,8 @@ VIEW_HARVEST_BOOT = 55
 VIEW_RETIRE_BOOT = 56
 VIEW_RECORDS = 57
 VIEW_STAGE_VALID = 60
+VIEW_SEGMENT_TOP = 61
+VIEW_SEGMENT_BOTTOM = 62
 VIEW_DIGITS = 16
 
 # Fields of the STATUS register
@@ -186,6 +188,10 @@ class Scenario:
         word |= (node in big) << VIEW_REF_M
         word |= (node in small) << VIEW_REF_SMALL_M
         word |= len(region_map.records.get(node, [])) << VIEW_RECORDS
+        for segment in bm.segments(mesh, formation.enabled):
+            if segment.col == x and segment.low <= y <= segment.high:
+                word |= (y == segment.high) << VIEW_SEGMENT_TOP
+                word |= (y == segment.low) << VIEW_SEGMENT_BOTTOM
         return word
 
     def limit_bits(self, stage, node):
@@ -352,7 +358,8 @@ def write_tables(cols, rows, out_dir):
             f"  (scenario*{STAGES} + stage)*TILES + node: the router window's STATUS in 23:0,\n"
             f"  TURN in 39:24 and BEAD in 51:40, then M 52, m 53, retire requested for this\n"
             f"  stage's epoch 54, harvest_i at boot 55, retire_req_i at boot 56, record count\n"
-            f"  59:57, stage present 60. A disabled node holds its STATUS fields only. LBDR bits\n"
+            f"  59:57, stage present 60, top of its column segment 61, bottom 62. A disabled\n"
+            f"  node holds its STATUS fields only. LBDR bits\n"
             f"  toward a missing or disabled neighbor are 0, and the stop bits mark the node that\n"
             f"  holds a limit only.\n"
             f"records.hex: {slots} pairs of REC and BOX register values per scenario, stage and\n"

@@ -42,6 +42,11 @@ module tb_apb
                          output logic [APB_DATA_W-1:0] rdata, output logic error,
                          output int unsigned waits);
     busy = 1'b1;
+
+    // End an access left open when the caller waited for a falling edge before this one, after
+    // the checks of this edge have seen it
+    psel_o    <= 1'b0;
+    penable_o <= 1'b0;
     @(negedge clk_i);
     paddr_o   = addr;
     pwrite_o  = write;
