@@ -1444,8 +1444,9 @@ module tb_noc
     repeat (500) @(posedge clk);
     offering = 1'b0;
     drain("backlog after the retirement");
-    $display("packets left open by the epoch: %0d, delivered %0d, refused %0d", env.open_count,
-             env.open_delivered, env.open_refused);
+    $display("packets left open by the epoch: %0d, delivered %0d, refused %0d, %0d of them %s",
+             env.open_count, env.open_delivered, env.open_refused, env.held_refused,
+             "started before the request and held");
     check_epoch_count(1);
     check_refusals(1);
   endtask

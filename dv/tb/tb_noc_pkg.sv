@@ -131,6 +131,7 @@ package tb_noc_pkg;
     err_resp_t       expected_err               [MAX_TILES] [$];
     tb_err_meta_t    err_meta                   [MAX_TILES] [$];
     bit              refused_late[int unsigned];
+    bit              held_open[int unsigned];
     tb_eject_state_t eject_state                [MAX_TILES];
     int unsigned     accepted_count;
     int unsigned     delivered_count;
@@ -142,6 +143,7 @@ package tb_noc_pkg;
     int unsigned     open_count;
     int unsigned     open_refused;
     int unsigned     open_delivered;
+    int unsigned     held_refused;
 
     function new(int unsigned mesh_cols, int unsigned mesh_rows, int unsigned width);
       cols         = mesh_cols;
@@ -393,6 +395,7 @@ package tb_noc_pkg;
           continue;
         end
         expected[id].may_refuse = 1'b1;
+        held_open[id]           = 1'b1;
         accepted_count--;
         open_count++;
         meta = '{id: id, codes: '0, open: 1, optional: 1};
@@ -606,6 +609,7 @@ package tb_noc_pkg;
         refused_count++;
         refused_at[tile]++;
         open_refused++;
+        if (held_open.exists(meta.id)) held_refused++;
       end
     endfunction
 
@@ -626,6 +630,7 @@ package tb_noc_pkg;
       end
       expected.delete();
       refused_late.delete();
+      held_open.delete();
     endfunction
 
     function void report_outstanding();
