@@ -942,12 +942,18 @@ module tb_noc
   localparam int unsigned VIEW_HARVEST_BOOT = 55;
   localparam int unsigned VIEW_RETIRE_BOOT = 56;
   localparam int unsigned VIEW_STAGE_VALID = 60;
+  localparam int unsigned VIEW_SEGMENT_TOP = 61;
+  localparam int unsigned VIEW_SEGMENT_BOTTOM = 62;
 
   // Router window registers
   localparam logic [9:0] WIN_STATUS = 10'h000;
   localparam logic [9:0] WIN_TURN = 10'h004;
   localparam logic [9:0] WIN_BEAD = 10'h008;
   localparam logic [9:0] WIN_REC0 = 10'h010;
+  localparam int unsigned WIN_CW_STOP_UP = 8;
+  localparam int unsigned WIN_CW_STOP_DOWN = 9;
+  localparam int unsigned WIN_CCW_STOP_UP = 10;
+  localparam int unsigned WIN_CCW_STOP_DOWN = 11;
   localparam logic [9:0] WIN_CTRL = 10'h040;
   localparam logic [9:0] WIN_FLITS = 10'h080;
   localparam logic [9:0] WIN_INJECTED = 10'h094;
@@ -981,6 +987,11 @@ module tb_noc
 
   // Count flits per router output and ejected packets for the counter registers
   int unsigned link_count[TILES][NUM_DIRS];
+
+  // Note the link flits since the beads were last placed, because bead migration moves them
+  // under traffic
+  longint unsigned link_total;
+  longint unsigned bead_mark;
   int unsigned ejected_at[TILES];
   int unsigned eject_flits_at[TILES];
 
@@ -1088,13 +1099,18 @@ module tb_noc
     if (!rst_n) begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
         for (int unsigned dir = 0; dir < NUM_DIRS; dir++) link_count[tile][dir] = 0;
+        link_total           = 0;
+        bead_mark            = 0;
         ejected_at[tile]     = 0;
         eject_flits_at[tile] = 0;
       end
     end else begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
         for (int unsigned dir = 0; dir < NUM_DIRS; dir++) begin
-          if (dut.link_out_ctl[tile][dir].valid) link_count[tile][dir]++;
+          if (dut.link_out_ctl[tile][dir].valid) begin
+            link_count[tile][dir]++;
+            link_total++;
+          end
         end
         if (ej_tvalid[tile] && ej_tready[tile]) begin
           eject_flits_at[tile]++;
@@ -1112,7 +1128,14 @@ module tb_noc
       requests[tile] = view(stage, tile) [VIEW_RETIRE_NOW];
     end
     env.open_held_heads();
-    request_cycle = env.cycle;
+    request_cycle    = env.cycle;
+
+    // Expect detours and other legal sets from the resume on, which the polling sees late
+    env.route_around = 1'b1;
+    if (env.check_grants) begin
+      env.check_grants = 1'b0;
+      $display("grant-legality monitor off: its legal sets are those of the boot regions");
+    end
     retire_req |= requests;
     ack_expected |= requests;
     $display("cycle %0d: retire requests 0x%0h raised, %0d packets outstanding, %0d queued",
@@ -1126,6 +1149,7 @@ module tb_noc
       if (env.tile_disabled[tile]) env.tile_changing[tile] = 1'b0;
     end
     env.route_around = 1'b1;
+    bead_mark        = link_total;
     if (env.check_grants) begin
       env.check_grants = 1'b0;
       $display("grant-legality monitor off: its legal sets are those of the boot regions");
@@ -1157,6 +1181,7 @@ module tb_noc
     ranks[PHASE_PAUSE_VALUE]  = 1;
     ranks[PHASE_DRAIN_VALUE]  = 2;
     ranks[PHASE_FORM_VALUE]   = 3;
+    ranks[PHASE_CUT_VALUE]    = 3;
     ranks[2]                  = 4;
     ranks[PHASE_EXTEND_VALUE] = 5;
     ranks[PHASE_MAP_VALUE]    = 6;
@@ -1171,7 +1196,7 @@ module tb_noc
         // Allow the run phase only between epochs, and a new epoch only after the run phase
         if (ranks[epoch[3:0]] == 99) env.fail($sformatf("EPOCH reads phase %0d", epoch[3:0]));
         else if (ranks[epoch[3:0]] == 0 && rank != 0) rank = 8;
-        else if (rank == 8 && epoch[3:0] == PHASE_PAUSE_VALUE) begin
+        else if (rank >= ranks[PHASE_RESUME_VALUE] && epoch[3:0] == PHASE_PAUSE_VALUE) begin
           rank = ranks[PHASE_PAUSE_VALUE];
           epochs_seen++;
         end else if (ranks[epoch[3:0]] < rank) begin
@@ -1194,6 +1219,7 @@ module tb_noc
       end
     end
     done = 1'b1;
+    @(posedge clk);
     foreach (requests[tile]) begin
       if (requests[tile] && ack_cycle[tile] - request_cycle > cycles) begin
         cycles = ack_cycle[tile] - request_cycle;
@@ -1210,10 +1236,13 @@ module tb_noc
     for (int unsigned tile = 0; tile < TILES; tile++) begin
       int unsigned src;
       if (stage_enabled(stage, tile)) continue;
-      void'(env.send_to(tile, env.pick_source(), $urandom_range(PACKET_MAX_LEN, 1)));
+      if (!env.stuck_open[tile]) begin
+        void'(env.send_to(tile, env.pick_source(), $urandom_range(PACKET_MAX_LEN, 1)));
+        expected++;
+      end
       src = env.pick_source();
       void'(env.send_to(src, tile, $urandom_range(PACKET_MAX_LEN, 1)));
-      expected += 2;
+      expected++;
     end
     drain("packets from and to the disabled tiles");
     if (env.refused_count - refused_before != expected) begin
@@ -1289,6 +1318,7 @@ module tb_noc
   // Compare every region register of the router windows with the model at one stage
   task automatic check_windows(int unsigned stage);
     int unsigned mismatches = 0;
+    bit          beads_placed = (link_total == bead_mark);
     for (int unsigned tile = 0; tile < TILES; tile++) begin
       logic [63:0] word = view(stage, tile);
       logic [31:0] value;
@@ -1319,6 +1349,9 @@ module tb_noc
       keep[SOUTH] |= (tile / COLS == 0);
       keep[WEST] |= (tile % COLS == 0);
       value &= {16'h0, keep, keep, 8'hFF};
+
+      // Compare only the masks once traffic may have moved the beads since they were placed
+      if (!beads_placed) value[15:4] = word[VIEW_TURN+4+:12];
       if (value !== 32'(word[VIEW_TURN+:16])) begin
         mismatches++;
         env.fail($sformatf(
@@ -1329,7 +1362,17 @@ module tb_noc
                  word[VIEW_TURN+:16]
                  ));
       end
+      // A stop toward the end of the node's own segment changes nothing, so either value passes
       read_window(tile, WIN_BEAD, value);
+      if (!beads_placed) value[5:0] = word[VIEW_BEAD+:6];
+      if (word[VIEW_SEGMENT_TOP]) begin
+        value[WIN_CW_STOP_UP]  = word[VIEW_BEAD+WIN_CW_STOP_UP];
+        value[WIN_CCW_STOP_UP] = word[VIEW_BEAD+WIN_CCW_STOP_UP];
+      end
+      if (word[VIEW_SEGMENT_BOTTOM]) begin
+        value[WIN_CW_STOP_DOWN]  = word[VIEW_BEAD+WIN_CW_STOP_DOWN];
+        value[WIN_CCW_STOP_DOWN] = word[VIEW_BEAD+WIN_CCW_STOP_DOWN];
+      end
       if (value !== 32'(word[VIEW_BEAD+:12])) begin
         mismatches++;
         env.fail($sformatf(
@@ -1369,8 +1412,8 @@ module tb_noc
         end
       end
     end
-    $display("cycle %0d: router windows of stage %0d compared, %0d mismatches", env.cycle, stage,
-             mismatches);
+    $display("cycle %0d: router windows of stage %0d compared%s, %0d mismatches", env.cycle, stage,
+             beads_placed ? "" : " without bead positions after traffic", mismatches);
   endtask
 
   // Retire under uniform random load on the scenario's single stage and time it
@@ -1404,8 +1447,9 @@ module tb_noc
     repeat (500) @(posedge clk);
     offering = 1'b0;
     drain("backlog after the retirement");
-    $display("packets left open by the epoch: %0d, delivered %0d, refused %0d", env.open_count,
-             env.open_delivered, env.open_refused);
+    $display("packets left open by the epoch: %0d, delivered %0d, refused %0d, %0d of them %s",
+             env.open_count, env.open_delivered, env.open_refused, env.held_refused,
+             "started before the request and held");
     check_epoch_count(1);
     check_refusals(1);
   endtask
@@ -1534,6 +1578,37 @@ module tb_noc
                refused
                ));
     end
+
+    // Request a sacrificed and an absorbed tile: no epoch, acknowledged at once
+    request_disabled(0);
+    request_disabled(6);
+    check_epoch_count(1);
+  endtask
+
+  // Raise the request of a disabled tile while the block runs and expect its acknowledge
+  // within two cycles, seen one edge later here, and no epoch
+  task automatic request_disabled(int unsigned tile);
+    longint unsigned raised;
+    if (!env.tile_disabled[tile]) begin
+      env.fail($sformatf("tile %0d is not disabled", tile));
+      return;
+    end
+    @(negedge clk);
+    retire_req[tile]   = 1'b1;
+    ack_expected[tile] = 1'b1;
+    raised             = env.cycle;
+    repeat (8) @(posedge clk);
+    if (!retire_ack[tile]) begin
+      env.fail($sformatf("disabled tile %0d not acknowledged 8 cycles after its request", tile));
+    end else if (ack_cycle[tile] - raised > 3) begin
+      env.fail($sformatf(
+               "disabled tile %0d acknowledged %0d cycles after its request",
+               tile,
+               ack_cycle[tile] - raised
+               ));
+    end
+    $display("cycle %0d: request of disabled tile %0d acknowledged after %0d cycles", env.cycle,
+             tile, ack_cycle[tile] - raised);
   endtask
 
   // Retire while a harvested tile never ends its packet and one error channel stays full
@@ -1584,6 +1659,8 @@ module tb_noc
     drain("traffic after the retirement");
     check_epoch_count(1);
     check_refusals(1);
+    request_disabled(stuck);
+    check_epoch_count(1);
   endtask
 
   // Retire at run time, then reset the block alone with the request held
