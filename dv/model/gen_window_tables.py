@@ -69,22 +69,21 @@ BOX_HIGH_Y = 12
 class Scenario:
     """Boot faults followed by up to two epochs of run-time retirements."""
 
-    def __init__(self, name, mesh, feeds, epochs, expect=None, moves_reference=False):
+    def __init__(self, name, mesh, feeds, epochs, expect=None, moves_reference=False, reset_after=False):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
         self.epochs = [frozenset(epoch) for epoch in epochs]
         self.expect = expect or {}
         self.moves_reference = moves_reference
+        self.reset_after = reset_after
         self.stages = []
 
         # Form at boot, then grow the disabled set at each epoch
-        retired = set()
         formation = br.form(mesh, self.feeds)
         self.stages.append(formation)
         for epoch in self.epochs:
-            retired |= epoch
-            formation = br.form(mesh, set(self.feeds) | retired, formation.disabled)
+            formation = br.retire(formation, epoch)
             self.stages.append(formation)
         self.maps = [br.RegionMap(formation) for formation in self.stages]
 
@@ -195,21 +194,13 @@ class Scenario:
         return word
 
     def limit_bits(self, stage, node):
-        """Stop bits of the BEAD register: set on the node that holds a limit of its segment,
-        never at a plain segment end. A pin on a segment end is a bound."""
-        x, y = self.mesh.coord(node)
-        for segment, (cw_low, cw_high, ccw_low, ccw_high) in self.maps[stage].bead_limits().items():
-            if segment.col != x or not segment.low <= y <= segment.high:
-                continue
-            bits = 0
-            for low, high, up, down in ((cw_low, cw_high, BEAD_CW_STOP_UP, BEAD_CW_STOP_DOWN),
-                                        (ccw_low, ccw_high, BEAD_CCW_STOP_UP, BEAD_CCW_STOP_DOWN)):
-                if y == high and high < segment.high:
-                    bits |= 1 << up
-                if y == low and low > segment.low:
-                    bits |= 1 << down
-            return bits
-        raise ValueError(f"node {self.mesh.name(node)} lies in no column segment")
+        """Stop bits of the BEAD register from the region model's bead stops."""
+        cw_up, cw_down, ccw_up, ccw_down = self.maps[stage].bead_stops()[node]
+        bits = cw_up << BEAD_CW_STOP_UP
+        bits |= cw_down << BEAD_CW_STOP_DOWN
+        bits |= ccw_up << BEAD_CCW_STOP_UP
+        bits |= ccw_down << BEAD_CCW_STOP_DOWN
+        return bits
 
     def record_words(self, stage, node):
         """REC and BOX register values of each record of a node."""
@@ -238,13 +229,13 @@ def scenarios(mesh):
     cols, rows = mesh.cols, mesh.rows
     found = []
 
-    def add(name, feeds, epochs, expect=None, moves_reference=False):
+    def add(name, feeds, epochs, expect=None, moves_reference=False, reset_after=False):
         found.append(Scenario(name, mesh, feeds, [{at(*tile) for tile in epoch} for epoch in epochs],
-                              expect, moves_reference))
+                              expect, moves_reference, reset_after))
 
     # One interior tile of a fault-free mesh
     middle = (cols // 2, rows // 2)
-    add("retire-one", {}, [[middle]], {1: {at(*middle)}})
+    add("retire-one", {}, [[middle]], {1: {at(*middle)}}, reset_after=True)
 
     # Three tiles far apart in one epoch, then a fourth in a second epoch
     if cols >= 8 and rows >= 6:
@@ -270,7 +261,7 @@ def scenarios(mesh):
         add("finding9", {at(7, 4): grt.FEED_HARVEST}, [[(3, 2)]], {0: {at(7, 4)}, 1: {at(7, 4), at(3, 2)}})
 
         # Finding 10: a tile retired at run time, then reset with its request held
-        add("finding10", {}, [[(4, 4)]], {1: {at(4, 4)}})
+        add("finding10", {}, [[(4, 4)]], {1: {at(4, 4)}}, reset_after=True)
 
         # The retirement under load
         add("retire-load", {}, [[(8, 5)]], {1: {at(8, 5)}})
@@ -297,6 +288,10 @@ def check(scenario):
             problems.append(f"{scenario.name} stage {stage} enables {sorted(mesh.name(n) for n in lost)} again")
     if scenario.moves_reference and scenario.references(0) == scenario.references(1):
         problems.append(f"{scenario.name}: the retirement moves neither M nor m")
+
+    # A reset with the requests held forms the faults afresh, and the test expects the last stage
+    if scenario.reset_after and br.fresh(scenario.stages[-1]).disabled != scenario.stages[-1].disabled:
+        problems.append(f"{scenario.name}: a fresh formation after reset differs from the last epoch")
     return problems
 
 

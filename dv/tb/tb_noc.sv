@@ -1180,9 +1180,11 @@ module tb_noc
     ranks[PHASE_RUN_VALUE]    = 0;
     ranks[PHASE_PAUSE_VALUE]  = 1;
     ranks[PHASE_DRAIN_VALUE]  = 2;
+    // Take the region phases as one group, because formation, cut, class and join repeat
     ranks[PHASE_FORM_VALUE]   = 3;
     ranks[PHASE_CUT_VALUE]    = 3;
-    ranks[2]                  = 4;
+    ranks[2]                  = 3;
+    ranks[PHASE_JOIN_VALUE]   = 3;
     ranks[PHASE_EXTEND_VALUE] = 5;
     ranks[PHASE_MAP_VALUE]    = 6;
     ranks[PHASE_RESUME_VALUE] = 7;
