@@ -1094,7 +1094,7 @@ module tb_noc
     end
   end
 
-  // Count the flits leaving every router output and the outcome of every packet
+  // Count the flits leaving every router output and the packets ejected at every tile
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
@@ -1457,7 +1457,7 @@ module tb_noc
   endtask
 
   // Retire in light traffic and compare the windows before and after
-  task automatic test_retire_windows(bit moves_reference);
+  task automatic test_retire_windows();
     bit              done;
     longint unsigned cycles;
     offer_len      = 0;
@@ -2165,8 +2165,8 @@ module tb_noc
       "retire_at_boot": test_disabled_tile(1, 40 * TILES);
       "retire_load": test_retire_load(4);
       "retire_long": test_retire_load(PACKET_MAX_LEN);
-      "retire_reference": test_retire_windows(1);
-      "retire_several": test_retire_windows(0);
+      "retire_reference": test_retire_windows();
+      "retire_several": test_retire_windows();
       "retire_mid_epoch": test_retire_mid_epoch();
       "retire_partition": test_retire_partition();
       "retire_stuck": test_retire_stuck();
