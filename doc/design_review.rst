@@ -172,7 +172,7 @@ Second review
      - high
      - The specification requires a tile to accept ejected packets and to
        finish a started packet without waiting for a new injection.
-     - *open*: request-response tile model during a retirement.
+     - ``retire_answers``.
    * - S3
      - Header length 4 with ``tlast`` on beat 2, followed at once by the next
        packet: either the next packet's head becomes payload or the worm has

@@ -106,6 +106,9 @@ seed is derived from its name, so no seed is stored.
    * - ``retire_partition``, ``retire_stuck``, ``retire_reset``
      - 12x8 at 64 bits
      - Design review findings 8, 9 and 10
+   * - ``retire_answers``
+     - 12x8 at 64 bits
+     - Every tile answers each request it takes while a tile retires (S2)
    * - ``reset_mid_epoch``, ``retire_err_stall``
      - 4x4
      - Reset during an epoch with the request held, and a head behind a full
@@ -194,8 +197,6 @@ throughput bound beside the measured figure.
 Not yet covered
 ---------------
 
-A request-response tile model that must keep taking requests while its
-response waits, during a retirement (second review S2), is not written yet.
 Bead migration, the formal proofs (credit conservation, worm contiguity and the grant bound on one
 router, the bead controller on a six-node column, region formation on 4x4,
 bounded delivery on 3x3) and line and branch coverage are not yet run. The

@@ -1699,6 +1699,34 @@ module tb_noc
     check_refusals(1);
   endtask
 
+  // Retire while every tile answers each request it takes with a response, taking further
+  // requests while its responses wait to be injected
+  task automatic test_retire_answers();
+    bit              done;
+    longint unsigned cycles;
+    offer_len      = 4;
+    offer_permille = 25;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    env.answer_requests = 1'b1;
+    offering            = 1'b1;
+    repeat (1000) @(posedge clk);
+    $display("cycle %0d: %0d packets queued behind the answers", env.cycle, env.queued_packets());
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    if (cycles > RETIRE_TARGET) begin
+      env.fail($sformatf("retirement took %0d cycles among answering tiles", cycles));
+    end
+    repeat (500) @(posedge clk);
+    offering = 1'b0;
+    drain("requests and answers after the retirement");
+    env.answer_requests = 1'b0;
+    check_epoch_count(1);
+    check_refusals(1);
+  endtask
+
   // Raise a request after boot in a build without run-time retirement
   task automatic test_retire_off();
     int unsigned tile = COLS + 1;
@@ -2172,6 +2200,7 @@ module tb_noc
       "retire_stuck": test_retire_stuck();
       "retire_reset": test_retire_reset();
       "retire_off": test_retire_off();
+      "retire_answers": test_retire_answers();
       "reset_mid_epoch": test_reset_mid_epoch();
       "retire_err_stall": test_retire_err_stall();
       "apb_windows": test_apb_windows();

@@ -9,6 +9,7 @@ package tb_noc_pkg;
   localparam int unsigned PACKET_MIN_LEN = 1;
   localparam int unsigned PACKET_MAX_LEN = 16;
   localparam int unsigned ERR_CODES = 8;
+  localparam logic [CLASS_W-1:0] RESPONSE_CLASS = '1;
 
   typedef logic [MAX_FLIT_W-1:0] flit_t;
 
@@ -124,6 +125,9 @@ package tb_noc_pkg;
     bit              stuck_open                 [MAX_TILES];
     head_t           stuck_head                 [MAX_TILES];
     int unsigned     last_started               [MAX_TILES];
+
+    // Answer each delivered request with a response packet from the tile that took it
+    bit              answer_requests;
 
     // Hold the scoreboard
     tb_expect_t      expected[int unsigned];
@@ -491,9 +495,14 @@ package tb_noc_pkg;
       state.beat++;
       if (last || (state.known && state.beat >= state.flits)) begin
         if (state.known) begin
+          expect_rec = expected[state.id];
           expected.delete(state.id);
           delivered[state.id] = 1;
           delivered_count++;
+          if (answer_requests && expect_rec.head.cls != RESPONSE_CLASS) begin
+            void'(send_to(tile, expect_rec.src_tile, $urandom_range(8, 1)));
+            source_queue[tile][$].head.cls = RESPONSE_CLASS;
+          end
         end
         state.open = 0;
       end
