@@ -17,6 +17,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SIM = os.path.join(ROOT, "tools", "sim.sh")
 MODEL = os.path.join(ROOT, "dv", "model", "gen_tables.py")
 REGION_MODEL = os.path.join(ROOT, "dv", "model", "gen_region_tables.py")
+WINDOW_MODEL = os.path.join(ROOT, "dv", "model", "gen_window_tables.py")
 REGION_TOPS = ("tb_region",)
 RTL_LIST = "rtl/bk_noc.f"
 DEFAULT_FILES = ["dv/tb/tb_noc.f"]
@@ -37,6 +38,7 @@ class Test:
         self.random_init = False
         self.known_issue = None
         self.pattern = None
+        self.scenario = None
         self.seed = seed_of(name)
 
     @property
@@ -95,6 +97,9 @@ def parse_list(path):
                 elif key == "pattern" and value:
                     test.pattern = value
                     test.plusargs.append(f"+PATTERN={value}")
+                elif key == "scenario" and value:
+                    test.scenario = value
+                    test.plusargs.append(f"+SCENARIO={value}")
                 elif key.isupper() and value:
                     test.params[key] = value
                 else:
@@ -142,7 +147,7 @@ def generate_tables(keys, build, script=MODEL, folder="tables", product="legal.h
     return tables
 
 
-def command_of(test, build_dir, table, regions=None):
+def command_of(test, build_dir, table, regions=None, windows=None):
     command = [SIM, "--build", build_dir, "--top", test.top, "--seed", str(test.seed)]
     if test.random_init:
         command += ["--random-init", "bk_noc"]
@@ -156,10 +161,12 @@ def command_of(test, build_dir, table, regions=None):
         command.append(f"+LEGAL={table}")
     if regions:
         command.append(f"+REGIONS={os.path.dirname(regions)}")
+    if windows:
+        command.append(f"+WINDOWS={os.path.dirname(windows)}")
     return command
 
 
-def run_test(test, build, table, regions, default_timeout):
+def run_test(test, build, table, regions, windows, default_timeout):
     """Run one test; return (outcome, reason, seconds, log path).
 
     The outcome is "pass", "fail" for a test that ran and failed, or "broken" for a missing
@@ -169,7 +176,7 @@ def run_test(test, build, table, regions, default_timeout):
     build_dir = os.path.join(build, test.name)
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "sim.log")
-    command = command_of(test, build_dir, table, regions)
+    command = command_of(test, build_dir, table, regions, windows)
     timeout = test.timeout or default_timeout
     started = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -251,6 +258,8 @@ def main(argv=None):
     tables = generate_tables({test.table_key for test in tests}, build, jobs=args.jobs)
     regions = generate_tables({test.size for test in tests if test.needs_regions}, build,
                               REGION_MODEL, "regions", "summary.hex", args.jobs)
+    windows = generate_tables({test.size for test in tests if test.scenario}, build,
+                              WINDOW_MODEL, "windows", "summary.hex", args.jobs)
 
     results = {}
     done = [0]
@@ -258,7 +267,7 @@ def main(argv=None):
 
     def job(test):
         outcome = run_test(test, build, tables.get(test.table_key), regions.get(test.size),
-                           args.timeout)
+                           windows.get(test.size) if test.scenario else None, args.timeout)
         # Drop the compiled simulation, because a full run would otherwise fill tens of GB
         if not args.keep_cache:
             shutil.rmtree(os.path.join(build, test.name, "cache"), ignore_errors=True)

@@ -42,6 +42,11 @@ module tb_apb
                          output logic [APB_DATA_W-1:0] rdata, output logic error,
                          output int unsigned waits);
     busy = 1'b1;
+
+    // End an access left open when the caller waited for a falling edge before this one, after
+    // the checks of this edge have seen it
+    psel_o    <= 1'b0;
+    penable_o <= 1'b0;
     @(negedge clk_i);
     paddr_o   = addr;
     pwrite_o  = write;
@@ -87,6 +92,24 @@ module tb_apb
                        output int unsigned waits);
     logic [APB_DATA_W-1:0] unused;
     access (1'b1, addr, wdata, strb, unused, error, waits);
+  endtask
+
+  // Address a register of a router window
+  function automatic logic [APB_ADDR_W-1:0] router_addr(int unsigned x, int unsigned y,
+                                                        logic [9:0] offset);
+    return {APB_SEL_ROUTER, 4'(y), 4'(x), offset};
+  endfunction
+
+  task automatic read_router(input int unsigned x, input int unsigned y, input logic [9:0] offset,
+                             output logic [APB_DATA_W-1:0] rdata, output logic error,
+                             output int unsigned waits);
+    read(router_addr(x, y, offset), rdata, error, waits);
+  endtask
+
+  task automatic write_router(input int unsigned x, input int unsigned y, input logic [9:0] offset,
+                              input logic [APB_DATA_W-1:0] wdata, output logic error,
+                              output int unsigned waits);
+    write(router_addr(x, y, offset), wdata, 4'hF, error, waits);
   endtask
 
   // Check the slave side
