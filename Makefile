@@ -25,7 +25,7 @@ PARAMS_default := COLS=12 ROWS=8 FLIT_W=256 FIFO_DEPTH=4
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab formal clean
 
 all: ci
 
@@ -93,6 +93,10 @@ test-sim:
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants -j $(JOBS) --units $(MUTANT_UNITS)
+
+# Formal proofs of dv/formal, not part of ci
+formal:
+	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal -j 4
 
 clean:
 	rm -rf $(BUILD)

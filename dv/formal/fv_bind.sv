@@ -1,0 +1,26 @@
+// Formal properties bound into the RTL for simulation
+
+bind bk_alloc fv_grant_check u_fv_grant (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .req_i      (req_i),
+  .req_next_i (req_next_i),
+  .tail_pop_i (tail_pop_i),
+  .grant_o    (grant_o),
+  .in_locked_o(in_locked_o)
+);
+
+bind bk_xbar_out fv_worm_check u_fv_worm (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .lock_i  (lock_i),
+  .in_ctl_i(in_ctl_i),
+  .pop_o   (pop_o),
+  .st_o    (st_o)
+);
+
+bind bk_noc fv_noc_credit #(
+  .COLS      (COLS),
+  .ROWS      (ROWS),
+  .FIFO_DEPTH(FIFO_DEPTH)
+) u_fv_credit (.clk_i(clk_i));
