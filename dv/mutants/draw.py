@@ -26,131 +26,58 @@ UNITS = [
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "caught_by"]
 
-DECLARATION_WORDS = {
-    "input", "output", "inout", "logic", "wire", "reg", "bit", "byte", "int", "integer",
-    "longint", "shortint", "parameter", "localparam", "typedef", "genvar", "import", "module",
-    "package", "interface", "modport", "export", "function", "task", "struct", "enum", "var",
-}
-STRUCTURE_WORDS = {
-    "always", "always_ff", "always_comb", "always_latch", "initial", "final", "begin", "end",
-    "endcase", "endmodule", "endfunction", "endtask", "endpackage", "endinterface", "generate",
-    "endgenerate", "fork", "join", "endproperty", "endsequence", "for", "foreach", "while",
-    "repeat", "forever", "case", "casez", "casex", "unique", "unique0", "priority", "break",
-    "continue", "timeunit", "timeprecision",
-}
-KEYWORDS = DECLARATION_WORDS | STRUCTURE_WORDS | {
-    "assign", "if", "else", "return", "default", "assert", "assume", "cover", "property",
-    "sequence", "automatic", "signed", "unsigned", "packed", "posedge", "negedge", "or", "and",
-    "not", "iff", "disable", "void",
-}
-CHECK_PATTERN = re.compile(
-    r"\b(assert|assume|cover|restrict|property|sequence|expect)\b|\$(error|fatal|warning|info|display|write)\b"
-)
-EXCLUDED_DEFINES = re.compile(r"`(ifndef\s+SYNTHESIS|ifdef\s+(FORMAL|SIMULATION|VERILATOR|ASSERT\w*))\b")
+DECLARATIONS = set("""
+    input output inout logic wire reg bit byte int integer longint shortint parameter localparam
+    typedef genvar import module package interface modport export function task struct enum var
+""".split())
+STRUCTURE = set("""
+    always always_ff always_comb always_latch initial final begin end endcase endmodule
+    endfunction endtask endpackage endinterface generate endgenerate fork join endproperty
+    endsequence for foreach while repeat forever case casez casex unique unique0 priority break
+    continue timeunit timeprecision
+""".split())
+KEYWORDS = DECLARATIONS | STRUCTURE | set("""
+    assign if else return default assert assume cover property sequence automatic signed unsigned
+    packed posedge negedge or and not iff disable void
+""".split())
+CHECKS = re.compile(r"\b(assert|assume|cover|restrict|property|sequence|expect)\b"
+                    r"|\$(error|fatal|warning|info|display|write)\b")
+SIMULATION_ONLY = re.compile(r"`(ifndef\s+SYNTHESIS|ifdef\s+(FORMAL|SIMULATION|VERILATOR|ASSERT\w*))\b")
 OPEN = "([{"
 CLOSE = ")]}"
 
 
-def load_operators(path):
-    operators = {}
-    for raw in path.read_text().splitlines():
-        text = raw.split("#", 1)[0].strip()
-        if not text:
-            continue
-        name, kind = text.split()[:2]
-        if kind not in ("control", "data"):
-            sys.exit(f"draw: operator {name} has class {kind}, expected control or data")
-        operators[name] = kind
-    unknown = set(operators) - set(OPERATORS)
-    if unknown:
-        sys.exit(f"draw: no implementation for operators {sorted(unknown)}")
-    return operators
+# Candidate lines
+
+COMMENT = re.compile(r'("(?:\\.|[^"\\\n])*")|//[^\n]*|/\*.*?\*/', re.DOTALL)
 
 
-# Comment removal that keeps every column in place
 def blank_comments(lines):
-    result = []
-    in_block = False
-    for text in lines:
-        chars = list(text)
-        index = 0
-        in_string = False
-        while index < len(text):
-            if in_block:
-                if text.startswith("*/", index):
-                    chars[index] = chars[index + 1] = " "
-                    index += 2
-                    in_block = False
-                else:
-                    chars[index] = " "
-                    index += 1
-                continue
-            char = text[index]
-            if in_string:
-                if char == "\\":
-                    index += 2
-                    continue
-                if char == '"':
-                    in_string = False
-                index += 1
-                continue
-            if char == '"':
-                in_string = True
-            elif text.startswith("//", index):
-                for position in range(index, len(text)):
-                    chars[position] = " "
-                break
-            elif text.startswith("/*", index):
-                chars[index] = chars[index + 1] = " "
-                index += 1
-                in_block = True
-            index += 1
-        result.append("".join(chars))
-    return result
+    """Replace comments by blanks, keeping every column in place"""
+    def blank(match):
+        return match.group(1) or re.sub(r"[^\n]", " ", match.group(0))
+    return COMMENT.sub(blank, "\n".join(lines)).split("\n")
 
 
 def depth_change(code):
+    return sum(char in OPEN for char in code) - sum(char in CLOSE for char in code)
+
+
+def statement_text(code_lines, start):
+    """Join the lines up to the ';' that ends the statement at depth zero"""
     depth = 0
-    for char in code:
-        if char in OPEN:
-            depth += 1
-        elif char in CLOSE:
-            depth -= 1
-    return depth
-
-
-def ends_statement(code, depth):
-    # Return the depth after the line and whether a ';' closed a statement at depth zero
-    closed = False
-    for char in code:
-        if char in OPEN:
-            depth += 1
-        elif char in CLOSE:
-            depth -= 1
-        elif char == ";" and depth <= 0:
-            closed = True
-    return depth, closed
-
-
-def first_word(code):
-    match = re.match(r"\s*([`$]?\w+)", code)
-    return match.group(1) if match else ""
-
-
-def has_top_level_assignment(code):
-    depth = 0
-    for index, char in enumerate(code):
-        if char in OPEN:
-            depth += 1
-        elif char in CLOSE:
-            depth -= 1
-        elif char == "=" and depth == 0:
-            before = code[index - 1] if index else ""
-            after = code[index + 1] if index + 1 < len(code) else ""
-            if after == "=" or before in "=!>":
-                continue
-            return True
-    return False
+    for index in range(start, min(len(code_lines), start + 400)):
+        closed = False
+        for char in code_lines[index]:
+            if char in OPEN:
+                depth += 1
+            elif char in CLOSE:
+                depth -= 1
+            elif char == ";" and depth <= 0:
+                closed = True
+        if closed:
+            return " ".join(code_lines[start:index + 1]), index
+    return " ".join(code_lines[start:start + 400]), len(code_lines) - 1
 
 
 def condition_end(code_lines, start):
@@ -167,27 +94,29 @@ def condition_of(code_lines, start, last):
     match = re.search(r"\bif\s*\(", text)
     depth = 0
     for index in range(match.end() - 1, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return text[match.end():index]
+        depth += (text[index] == "(") - (text[index] == ")")
+        if text[index] == ")" and depth == 0:
+            return text[match.end():index]
     return text[match.end():]
 
 
-def statement_text(code_lines, start):
+def has_top_level_assignment(code):
     depth = 0
-    parts = []
-    for index in range(start, min(len(code_lines), start + 400)):
-        parts.append(code_lines[index])
-        depth, closed = ends_statement(code_lines[index], depth)
-        if closed:
-            return " ".join(parts), index
-    return " ".join(parts), len(code_lines) - 1
+    for index, char in enumerate(code):
+        if char in OPEN:
+            depth += 1
+        elif char in CLOSE:
+            depth -= 1
+        elif char == "=" and depth == 0:
+            before = code[index - 1] if index else ""
+            after = code[index + 1] if index + 1 < len(code) else ""
+            if after != "=" and before not in "=!>":
+                return True
+    return False
 
 
 def logic_lines(text_lines):
+    """Return the indices of the logic lines, and the lines without comments"""
     code_lines = blank_comments(text_lines)
     genvars = set()
     for code in code_lines:
@@ -196,34 +125,28 @@ def logic_lines(text_lines):
     selected = []
     skip_until = -1
     block_end = None
-    define_stack = []
+    defines = []
     translate_off = False
     for index, code in enumerate(code_lines):
         raw = text_lines[index]
         stripped = code.strip()
 
-        # Follow synthesis-off regions
+        # Leave out code for simulation only
         if "translate_off" in raw or "synthesis_off" in raw:
             translate_off = True
         if "translate_on" in raw or "synthesis_on" in raw:
             translate_off = False
             continue
         if re.match(r"\s*`(ifdef|ifndef)\b", code):
-            define_stack.append(bool(EXCLUDED_DEFINES.search(code)))
+            defines.append(bool(SIMULATION_ONLY.search(code)))
             continue
         if re.match(r"\s*`(else|elsif)\b", code):
-            if define_stack:
-                define_stack[-1] = False
+            defines[-1:] = [False] * len(defines[-1:])
             continue
         if re.match(r"\s*`endif\b", code):
-            if define_stack:
-                define_stack.pop()
+            defines[-1:] = []
             continue
-        if translate_off or any(define_stack):
-            continue
-
-        # Skip the rest of an excluded statement or block
-        if index <= skip_until:
+        if translate_off or any(defines) or index <= skip_until:
             continue
         if block_end:
             if re.search(block_end, code):
@@ -231,22 +154,19 @@ def logic_lines(text_lines):
             continue
         if not stripped or "\t" in raw:
             continue
-        word = first_word(code)
+        match = re.match(r"\s*([`$]?\w+)", code)
+        word = match.group(1) if match else ""
 
-        # Properties and sequences
+        # Leave out properties, checks, macros and declarations
         if word in ("property", "sequence"):
             block_end = r"\bend" + word + r"\b"
             continue
-
-        # Checks, macros and declarations run to the end of their statement
-        if CHECK_PATTERN.search(code) or word.startswith("`") or word in DECLARATION_WORDS:
-            _, skip_until = statement_text(code_lines, index)
-            continue
-        if word == "default" and re.match(r"\s*default\s+(clocking|disable)\b", code):
+        if (CHECKS.search(code) or word.startswith("`") or word in DECLARATIONS
+                or re.match(r"\s*default\s+(clocking|disable)\b", code)):
             _, skip_until = statement_text(code_lines, index)
             continue
 
-        # Conditions, whose continuation lines belong to them
+        # Keep conditions unless they test only the reset and generate indices
         if re.search(r"\bif\s*\(", code) and word in ("if", "end", "else"):
             last = condition_end(code_lines, index)
             names = set(re.findall(r"\b[a-z_]\w*", condition_of(code_lines, index, last)))
@@ -254,44 +174,37 @@ def logic_lines(text_lines):
                 selected.extend(range(index, last + 1))
             skip_until = last
             continue
-
-        # Structure lines, with any header continued on the next lines
-        if word in STRUCTURE_WORDS or word == "else":
+        if word in STRUCTURE or word == "else":
             skip_until = condition_end(code_lines, index)
             continue
 
-        # Statements that start with a name: instance, declaration or assignment
+        # Keep labelled case items and assignments, leave out instances and declarations
         if word and word not in KEYWORDS and re.match(r"\s*[A-Za-z_]", code):
             statement, last = statement_text(code_lines, index)
-            label = re.match(r"\s*[\w']+(\s*,\s*[\w']+)*\s*:(?!:)", statement)
-            if label:
+            if re.match(r"\s*[\w']+(\s*,\s*[\w']+)*\s*:(?!:)", statement):
                 selected.append(index)
                 continue
-            if (re.match(r"\s*\w+(::\w+)?\s*#\s*\(", statement)
+            if not (re.match(r"\s*\w+(::\w+)?\s*#\s*\(", statement)
                     or re.match(r"\s*\w+(::\w+)?\s+\w+\s*\(", statement)
                     or not has_top_level_assignment(statement)):
-                skip_until = last
-                continue
-            selected.extend(range(index, last + 1))
+                selected.extend(range(index, last + 1))
             skip_until = last
             continue
 
-        # Continuous assignments, returns, default case items and stray continuations
+        # Keep continuous assignments, returns, default items and continuations
         if word in ("assign", "return"):
             _, last = statement_text(code_lines, index)
             selected.extend(range(index, last + 1))
             skip_until = last
-            continue
-        if word == "default" and re.match(r"\s*default\s*:", code):
-            selected.append(index)
-            continue
-        if stripped.startswith(("(", "!", "~", "&", "|", "^", "?", ":", "+", "-")):
+        elif re.match(r"\s*default\s*:", code) or stripped.startswith(tuple("(!~&|^?:+-")):
             selected.append(index)
     return selected, code_lines
 
 
-# Operand scanning for the term-dropping operators
+# Operators
+
 def operand_end(code, start):
+    """Return the index past the operand that starts at start, or None"""
     index = start
     while index < len(code) and code[index] == " ":
         index += 1
@@ -300,20 +213,17 @@ def operand_end(code, start):
     if index < len(code) and code[index] in OPEN:
         depth = 0
         while index < len(code):
-            if code[index] in OPEN:
-                depth += 1
-            elif code[index] in CLOSE:
-                depth -= 1
-                if depth == 0:
-                    index += 1
-                    break
+            depth += (code[index] in OPEN) - (code[index] in CLOSE)
             index += 1
+            if depth == 0:
+                break
         else:
             return None
     else:
         begin = index
         while index < len(code) and (code[index].isalnum() or code[index] in "_'.$:"):
-            if code[index] == ":" and not code.startswith("::", index) and not code.startswith("::", index - 1):
+            if code[index] == ":" and not code.startswith("::", index) \
+                    and not code.startswith("::", index - 1):
                 break
             index += 1
         if index == begin:
@@ -326,14 +236,10 @@ def operand_end(code, start):
             continue
         depth = 0
         while index < len(code):
-            if code[index] == "[":
-                depth += 1
-            elif code[index] == "]":
-                depth -= 1
-                if depth == 0:
-                    index += 1
-                    break
+            depth += (code[index] == "[") - (code[index] == "]")
             index += 1
+            if depth == 0:
+                break
         else:
             return None
     return index
@@ -344,29 +250,18 @@ def is_binary_at(code, index):
     return bool(before) and (before[-1].isalnum() or before[-1] in "_)]}'")
 
 
-def find_all(pattern, code):
-    return [match for match in re.finditer(pattern, code)]
-
-
-def replace_span(line, start, end, text):
-    return line[:start] + text + line[end:]
-
-
 def substitute(pattern, replacement, binary=False):
     def operator(line, code):
-        variants = []
-        for match in find_all(pattern, code):
-            if binary and not is_binary_at(code, match.start()):
-                continue
-            variants.append(replace_span(line, match.start(), match.end(), replacement))
-        return variants
+        return [line[:match.start()] + replacement + line[match.end():]
+                for match in re.finditer(pattern, code)
+                if not binary or is_binary_at(code, match.start())]
     return operator
 
 
 def drop_term(pattern, binary=False):
     def operator(line, code):
         variants = []
-        for match in find_all(pattern, code):
+        for match in re.finditer(pattern, code):
             if binary and not is_binary_at(code, match.start()):
                 continue
             end = operand_end(code, match.end())
@@ -375,7 +270,7 @@ def drop_term(pattern, binary=False):
             start = match.start()
             while start > 0 and code[start - 1] == " ":
                 start -= 1
-            variants.append(replace_span(line, start, end, ""))
+            variants.append(line[:start] + line[end:])
         return variants
     return operator
 
@@ -384,18 +279,14 @@ def negate_if(line, code):
     match = re.search(r"\bif\s*\(", code)
     if not match:
         return []
-    open_index = match.end() - 1
+    start = match.end() - 1
     depth = 0
-    for index in range(open_index, len(code)):
-        if code[index] == "(":
-            depth += 1
-        elif code[index] == ")":
-            depth -= 1
-            if depth == 0:
-                condition = code[open_index + 1:index]
-                if not re.search(r"[a-z]", condition):
-                    return []
-                return [line[:open_index + 1] + "!(" + line[open_index + 1:index] + ")" + line[index:]]
+    for index in range(start, len(code)):
+        depth += (code[index] == "(") - (code[index] == ")")
+        if code[index] == ")" and depth == 0:
+            if not re.search(r"[a-z]", code[start + 1:index]):
+                return []
+            return [line[:start + 1] + "!(" + line[start + 1:index] + ")" + line[index:]]
     return []
 
 
@@ -404,8 +295,7 @@ def swap_ternary(line, code):
         return []
     question = code.index("?")
     depth = 0
-    colon = None
-    end = None
+    colon = end = None
     for index in range(question + 1, len(code)):
         char = code[index]
         if char in OPEN:
@@ -416,9 +306,8 @@ def swap_ternary(line, code):
                 break
             depth -= 1
         elif depth == 0 and char == ":" and colon is None:
-            if code.startswith("::", index) or code.startswith("::", index - 1):
-                continue
-            colon = index
+            if not code.startswith("::", index) and not code.startswith("::", index - 1):
+                colon = index
         elif depth == 0 and char in ";," and colon is not None:
             end = index
             break
@@ -438,12 +327,13 @@ def invert_constant(line, code):
     match = re.search(r"(?<![=!<>])(<=|=)\s*('0|'1|1'b0|1'b1)\s*;", code)
     if not match:
         return []
-    return [replace_span(line, match.start(2), match.end(2), CONSTANTS[match.group(2)])]
+    return [line[:match.start(2)] + CONSTANTS[match.group(2)] + line[match.end(2):]]
 
 
 def stuck(value):
     def operator(line, code):
-        match = re.match(r"(\s*(?:assign\s+)?[\w.\[\]:+\- ]+?\s*(?<![=!<>])(?:<=|=)\s*)(.+?)(\s*;\s*)$", code)
+        match = re.match(r"(\s*(?:assign\s+)?[\w.\[\]:+\- ]+?\s*(?<![=!<>])(?:<=|=)\s*)(.+?)(\s*;\s*)$",
+                         code)
         if not match or re.search(r"\b(if|for|case)\b", match.group(1)):
             return []
         rhs = match.group(2).strip()
@@ -480,32 +370,42 @@ OPERATORS = {
 }
 
 
-def variants_of(line, code, operators):
-    found = []
-    for name, kind in operators.items():
-        for new in OPERATORS[name](line, code):
-            if new.strip() != line.strip():
-                found.append((name, kind, new.strip()))
+def load_operators(path):
+    operators = {}
+    for raw in path.read_text().splitlines():
+        text = raw.split("#", 1)[0].strip()
+        if text:
+            name, kind = text.split()[:2]
+            if kind not in ("control", "data"):
+                sys.exit(f"draw: operator {name} has class {kind}, expected control or data")
+            operators[name] = kind
+    unknown = set(operators) - set(OPERATORS)
+    if unknown:
+        sys.exit(f"draw: no implementation for operators {sorted(unknown)}")
+    return operators
+
+
+def candidates_of(rtl, files, operators):
+    """Map file:line to the line's text and every change that the operators allow"""
+    found = {}
+    for file_name in files:
+        path = rtl / file_name
+        if not path.exists():
+            continue
+        text_lines = path.read_text().splitlines()
+        indices, code_lines = logic_lines(text_lines)
+        for index in indices:
+            line = text_lines[index]
+            variants = [(name, kind, new.strip())
+                        for name, kind in operators.items()
+                        for new in OPERATORS[name](line, code_lines[index])
+                        if new.strip() != line.strip()]
+            if variants:
+                found[f"{file_name}:{index + 1}"] = (line.strip(), variants)
     return found
 
 
-def random_bytes(name, path):
-    path.write_bytes(hashlib.shake_256(name.encode()).digest(1 << 20))
-
-
-def shuffled(items, name, work):
-    # shuf takes its randomness from a stream derived from the name, so the draw repeats
-    source = work / "random_source"
-    random_bytes(name, source)
-    result = subprocess.run(
-        ["shuf", f"--random-source={source}"],
-        input="".join(item + "\n" for item in items),
-        capture_output=True,
-        text=True,
-        check=True,
-    )
-    return result.stdout.splitlines()
-
+# The table
 
 def read_table(path):
     rows = []
@@ -518,14 +418,9 @@ def read_table(path):
             row = dict(zip(COLUMNS, fields[:len(COLUMNS)]))
             row["reason"] = fields[len(COLUMNS)] if len(fields) > len(COLUMNS) else ""
             dropped.append(row)
-            continue
-        if not raw or raw.startswith("#"):
-            continue
-        fields = raw.split("\t")
-        if fields[0] == "id":
-            continue
-        fields += [""] * (len(COLUMNS) - len(fields))
-        rows.append(dict(zip(COLUMNS, fields)))
+        elif raw and not raw.startswith("#") and not raw.startswith("id\t"):
+            fields = raw.split("\t")
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
     return rows, dropped
 
 
@@ -538,16 +433,26 @@ def write_table(path, rows, dropped):
     for unit, files, share, control in UNITS:
         lines.append(f"# {unit}\t{share}\t{control} control\t{share - control} data\t{' '.join(files)}")
     lines.append("\t".join(COLUMNS))
-    for row in rows:
-        lines.append("\t".join(str(row[column]) for column in COLUMNS))
-    for row in dropped:
-        fields = [str(row.get(column, "")) for column in COLUMNS] + [row.get("reason", "")]
-        lines.append("# dropped\t" + "\t".join(fields))
+    lines += ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
+    lines += ["# dropped\t" + "\t".join([str(row.get(column, "")) for column in COLUMNS]
+                                      + [row.get("reason", "")]) for row in dropped]
     path.write_text("\n".join(lines) + "\n")
 
 
+# The draw
+
+def shuffled(items, name, work):
+    """Order items with shuf, from a random source derived from name"""
+    source = work / "random_source"
+    source.write_bytes(hashlib.shake_256(name.encode()).digest(1 << 20))
+    result = subprocess.run(["shuf", f"--random-source={source}"],
+                            input="".join(item + "\n" for item in items),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
 def builds(rtl, file_name, line_number, new_text, work):
-    # Elaborate a mutated copy of the RTL to keep faults that do not compile out of the table
+    """Elaborate a changed copy of the RTL"""
     copy = work / "rtl"
     if copy.exists():
         shutil.rmtree(copy)
@@ -556,40 +461,17 @@ def builds(rtl, file_name, line_number, new_text, work):
     lines = target.read_text().splitlines(keepends=True)
     original = lines[line_number - 1]
     indent = original[:len(original) - len(original.lstrip())]
-    ending = "\n" if original.endswith("\n") else ""
-    lines[line_number - 1] = indent + new_text + ending
+    lines[line_number - 1] = indent + new_text + ("\n" if original.endswith("\n") else "")
     target.write_text("".join(lines))
-    result = subprocess.run(
-        ["slang", "-q", "--top", "bk_noc", "-F", str(copy / "bk_noc.f")],
-        capture_output=True,
-        text=True,
-    )
+    result = subprocess.run(["slang", "-q", "--top", "bk_noc", "-F", str(copy / "bk_noc.f")],
+                            capture_output=True, text=True)
     return result.returncode == 0
 
 
-def candidates_of(rtl, files, operators):
-    found = {}
-    for file_name in files:
-        path = rtl / file_name
-        if not path.exists():
-            continue
-        text_lines = path.read_text().splitlines()
-        indices, code_lines = logic_lines(text_lines)
-        for index in indices:
-            variants = variants_of(text_lines[index], code_lines[index], operators)
-            if variants:
-                found[f"{file_name}:{index + 1}"] = (text_lines[index].strip(), variants)
-    return found
-
-
-def next_id(rows):
-    numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row.get("id", ""))]
-    return max(numbers, default=0) + 1
-
-
 def draw(args, operators, rows, dropped, work):
-    rtl = Path(args.rtl)
-    number = next_id(rows + dropped)
+    rtl = ROOT / "rtl"
+    numbers = [int(row["id"][1:]) for row in rows + dropped if re.fullmatch(r"M\d+", row.get("id", ""))]
+    number = max(numbers, default=0) + 1
     added = []
     for unit, files, share, control in UNITS:
         if args.units and unit not in args.units:
@@ -606,34 +488,24 @@ def draw(args, operators, rows, dropped, work):
         if need["control"] <= 0 and need["data"] <= 0:
             continue
 
-        # Walk the lines in shuffled order and fault each one with a drawn operator
+        # Walk the lines in shuffled order and take the first change of a class still needed
         for key in shuffled(sorted(candidates), f"bukavu-noc mutants {unit}", work):
             if need["control"] <= 0 and need["data"] <= 0:
                 break
-            file_name, line_text = key.rsplit(":", 1)
+            file_name, line_number = key.rsplit(":", 1)
             old, variants = candidates[key]
             if (file_name, old) in used:
                 continue
-            labels = [f"{position}" for position in range(len(variants))]
-            order = shuffled(labels, f"bukavu-noc mutants {unit} {file_name} {old}", work)
-            for label in order:
+            labels = [str(position) for position in range(len(variants))]
+            for label in shuffled(labels, f"bukavu-noc mutants {unit} {file_name} {old}", work):
                 name, kind, new = variants[int(label)]
                 if need[kind] <= 0:
                     continue
-                if not args.no_build_check and not builds(rtl, file_name, int(line_text), new, work):
+                if not builds(rtl, file_name, int(line_number), new, work):
                     print(f"draw: {key} {name} does not build, next")
                     continue
-                row = {
-                    "id": f"M{number:02d}",
-                    "unit": unit,
-                    "file": f"rtl/{file_name}",
-                    "line": line_text,
-                    "class": kind,
-                    "operator": name,
-                    "old": old,
-                    "new": new,
-                    "caught_by": "",
-                }
+                row = dict(zip(COLUMNS, [f"M{number:02d}", unit, f"rtl/{file_name}", line_number,
+                                         kind, name, old, new, ""]))
                 number += 1
                 need[kind] -= 1
                 used.add((file_name, old))
@@ -646,12 +518,11 @@ def draw(args, operators, rows, dropped, work):
     return added
 
 
-def maintain(args, rows, dropped):
-    # Follow rows whose line moved, and report rows whose line is gone
-    rtl = Path(args.rtl)
+def relocate(args, rows, dropped):
+    """Follow rows whose line moved, and drop or report rows whose line is gone"""
     kept = []
     for row in rows:
-        path = rtl / Path(row["file"]).name
+        path = ROOT / "rtl" / Path(row["file"]).name
         lines = path.read_text().splitlines() if path.exists() else []
         number = int(row["line"])
         if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
@@ -675,41 +546,32 @@ def maintain(args, rows, dropped):
 
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants into the mutant table.")
-    parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder to draw from")
-    parser.add_argument("--table", default=str(HERE / "mutants.tsv"), help="mutant table")
-    parser.add_argument("--operators", default=str(HERE / "operators.txt"), help="operator list")
     parser.add_argument("--units", nargs="*", help="draw only for these units")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, write nothing")
-    parser.add_argument("--no-build-check", action="store_true",
-                        help="keep faults without elaborating them")
     parser.add_argument("--relocate", action="store_true",
                         help="update the line of rows whose text moved, then draw")
     parser.add_argument("--drop-gone", action="store_true",
                         help="with --relocate, remove rows whose line is gone")
     parser.add_argument("--drop", nargs="*", metavar="ID",
                         help="move these rows to the dropped list, then draw")
-    parser.add_argument("--reason", default="does not build",
-                        help="reason recorded with --drop")
-    parser.add_argument("--no-draw", action="store_true", help="only drop or relocate rows")
+    parser.add_argument("--reason", default="does not build", help="reason recorded with --drop")
     parser.add_argument("--candidates", help="list the candidate lines of one unit and stop")
     args = parser.parse_args()
 
-    operators = load_operators(Path(args.operators))
-    table = Path(args.table)
+    operators = load_operators(HERE / "operators.txt")
+    table = HERE / "mutants.tsv"
     rows, dropped = read_table(table)
-    unit_names = [unit for unit, _, _, _ in UNITS]
+    unit_files = {unit: files for unit, files, _, _ in UNITS}
     for name in (args.units or []) + ([args.candidates] if args.candidates else []):
-        if name not in unit_names:
-            sys.exit(f"draw: unknown unit {name}, expected one of {' '.join(unit_names)}")
+        if name not in unit_files:
+            sys.exit(f"draw: unknown unit {name}, expected one of {' '.join(unit_files)}")
 
-    # List candidates only
     if args.candidates:
-        files = dict((unit, files) for unit, files, _, _ in UNITS)[args.candidates]
-        for key, (old, variants) in candidates_of(Path(args.rtl), files, operators).items():
+        for key, (old, variants) in candidates_of(ROOT / "rtl", unit_files[args.candidates],
+                                                  operators).items():
             print(f"{key}\t{old}\t{' '.join(sorted({name for name, _, _ in variants}))}")
         return 0
 
-    # Drop rows that do not build
     for identifier in args.drop or []:
         match = [row for row in rows if row["id"] == identifier]
         if not match:
@@ -718,13 +580,11 @@ def main():
         dropped.append(match[0])
         rows.remove(match[0])
         print(f"draw: {identifier} dropped ({args.reason})")
-
     if args.relocate:
-        rows = maintain(args, rows, dropped)
-    added = []
-    if not args.no_draw:
-        with tempfile.TemporaryDirectory() as work:
-            added = draw(args, operators, rows, dropped, Path(work))
+        rows = relocate(args, rows, dropped)
+
+    with tempfile.TemporaryDirectory() as work:
+        added = draw(args, operators, rows, dropped, Path(work))
     total = sum(share for _, _, share, _ in UNITS)
     print(f"draw: {len(added)} rows added, {len(rows) + len(added)} of {total} in the table")
     if not args.dry_run:
