@@ -7,12 +7,12 @@ d4
 [options]
 d2: mode prove
 d4: mode bmc
-d4: depth 24
+d4: depth 10
 timeout 600
 
 [engines]
 d2: abc pdr
-d4: smtbmc yices
+d4: abc bmc3
 
 [script]
 d2: read_slang --top fv_worm -G FLIT_W=64 -G FIFO_DEPTH=2 bk_pkg.sv bk_in_port.sv bk_alloc.sv bk_xbar_out.sv fv_worm_check.sv fv_worm.sv

@@ -1,0 +1,279 @@
+// Fault-region formation on a mesh of region units
+
+module fv_region
+  import bk_pkg::*;
+#(
+  parameter  int unsigned COLS       = 4,
+  parameter  int unsigned ROWS       = 4,
+  parameter  int unsigned MAX_FAULTS = 2,
+  parameter  int unsigned FORM_BOUND = 72,
+  localparam int unsigned TILES      = COLS * ROWS
+) (
+  input logic clk_i,
+  input logic [TILES-1:0] harvest_i
+);
+
+  localparam int unsigned DEPTH = (ROWS - 1) + (COLS - 1);
+  localparam int unsigned POLL_GAP = 2 * DEPTH + 4;
+  localparam int unsigned GAP_W = $clog2(POLL_GAP + 1);
+  localparam int unsigned TIME_W = $clog2(FORM_BOUND + 2);
+
+  typedef struct packed {
+    logic         valid;
+    logic         poll;
+    epoch_phase_e phase;
+  } tree_stage_t;
+
+  localparam tree_stage_t STAGE_IDLE = '{valid: 1'b0, poll: 1'b0, phase: PHASE_BOOT};
+
+  typedef enum logic [1:0] {
+    ROOT_READY,
+    ROOT_START,
+    ROOT_POLL,
+    ROOT_DONE
+  } root_state_e;
+
+  logic                                           started_q = 1'b0;
+  logic                                           rst_ni;
+  logic         [                    TILES-1:0]   harvest_q;
+
+  logic         [                    TILES-1:0]   alive;
+  logic         [                    TILES-1:0]   ready;
+  logic         [                    TILES-1:0]   quiet;
+  logic         [                    TILES-1:0]   poll;
+  logic         [                    TILES-1:0]   stable;
+  logic         [                    TILES-1:0]   enabled;
+  epoch_phase_e [                    TILES-1:0]   phase;
+  region_side_t [                    TILES-1:0][NUM_DIRS-1:0] rside_in;
+  region_side_t [                    TILES-1:0][NUM_DIRS-1:0] rside_out;
+  logic         [                    TILES-1:0][NUM_DIRS-1:0] nbr_alive;
+
+  tree_stage_t                                    root_cmd;
+  tree_stage_t  [                      DEPTH:0]   stage;
+  root_state_e                                    root_q;
+  logic         [                    GAP_W-1:0]   gap_q;
+  logic         [                          1:0]   quiet_polls_q;
+  logic         [                   TIME_W-1:0]   time_q;
+
+  // Hold reset in the first cycle only
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni = started_q;
+
+  // Keep the fuses of the first cycle, with a limited number of faults
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) harvest_q <= harvest_i;
+  end
+
+  always_comb begin
+    int unsigned faults;
+    faults = 0;
+    for (int tile = 0; tile < TILES; tile++) faults += int'(harvest_q[tile]);
+    if (rst_ni) assume (faults <= MAX_FAULTS && harvest_q == harvest_i);
+  end
+
+  for (genvar y = 0; y < ROWS; y++) begin : g_row
+    for (genvar x = 0; x < COLS; x++) begin : g_col
+      localparam int unsigned T = y * COLS + x;
+
+      // Wire the neighbors, with nothing beyond the mesh edge
+      if (y < ROWS - 1) begin : g_north
+        assign rside_in[T][NORTH]  = rside_out[T+COLS][SOUTH];
+        assign nbr_alive[T][NORTH] = alive[T+COLS];
+      end else begin : g_north_edge
+        assign rside_in[T][NORTH]  = '0;
+        assign nbr_alive[T][NORTH] = 1'b0;
+      end
+
+      if (x < COLS - 1) begin : g_east
+        assign rside_in[T][EAST]  = rside_out[T+1][WEST];
+        assign nbr_alive[T][EAST] = alive[T+1];
+      end else begin : g_east_edge
+        assign rside_in[T][EAST]  = '0;
+        assign nbr_alive[T][EAST] = 1'b0;
+      end
+
+      if (y > 0) begin : g_south
+        assign rside_in[T][SOUTH]  = rside_out[T-COLS][NORTH];
+        assign nbr_alive[T][SOUTH] = alive[T-COLS];
+      end else begin : g_south_edge
+        assign rside_in[T][SOUTH]  = '0;
+        assign nbr_alive[T][SOUTH] = 1'b0;
+      end
+
+      if (x > 0) begin : g_west
+        assign rside_in[T][WEST]  = rside_out[T-1][EAST];
+        assign nbr_alive[T][WEST] = alive[T-1];
+      end else begin : g_west_edge
+        assign rside_in[T][WEST]  = '0;
+        assign nbr_alive[T][WEST] = 1'b0;
+      end
+
+      // Take phases and polls x + y hops after the root, as the tree delivers them
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          phase[T]  <= PHASE_BOOT;
+          poll[T]   <= 1'b0;
+          stable[T] <= 1'b0;
+        end else begin
+          poll[T] <= stage[x+y].valid && stage[x+y].poll;
+          if (stage[x+y].valid && !stage[x+y].poll) phase[T] <= stage[x+y].phase;
+          if (poll[T]) stable[T] <= quiet[T];
+        end
+      end
+
+      node_status_t                          status;
+      logic         [      NUM_DIRS-1:0]     conn;
+      region_rec_t  [REGION_RECORDS-1:0]     records;
+      logic         [     NUM_TURNS-1:0]     mask;
+      logic                                  bead_init;
+      bead_pos_e                             cw_init;
+      bead_pos_e                             ccw_init;
+      bead_limit_t                           limit;
+
+      bk_region #(
+        .COLS(COLS),
+        .ROWS(ROWS)
+      ) u_region (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .coord_i     ('{y: COORD_W'(y), x: COORD_W'(x)}),
+        .harvest_i   (harvest_i[T]),
+        .retire_req_i(1'b0),
+        .retire_i    (1'b0),
+        .nbr_alive_i (nbr_alive[T]),
+        .rside_i     (rside_in[T]),
+        .rside_o     (rside_out[T]),
+        .phase_i     (phase[T]),
+        .poll_i      (poll[T]),
+        .quiet_o     (quiet[T]),
+        .alive_o     (alive[T]),
+        .status_o    (status),
+        .conn_o      (conn),
+        .mask_o      (mask),
+        .rec_o       (records),
+        .bead_init_o (bead_init),
+        .cw_init_o   (cw_init),
+        .ccw_init_o  (ccw_init),
+        .ready_o     (ready[T]),
+        .limit_o     (limit)
+      );
+
+      assign enabled[T] = status.enabled;
+    end
+  end
+
+  // Root: wait for every node, enter PHASE_FORM, poll until two polls in a row find all quiet
+  always_comb begin
+    root_cmd = STAGE_IDLE;
+    if (root_q == ROOT_START) root_cmd = '{valid: 1'b1, poll: 1'b0, phase: PHASE_FORM};
+    if (root_q == ROOT_POLL && gap_q == '0 && quiet_polls_q != 2'd2) begin
+      root_cmd = '{valid: 1'b1, poll: 1'b1, phase: PHASE_FORM};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage         <= '0;
+      root_q        <= ROOT_READY;
+      gap_q         <= '0;
+      quiet_polls_q <= '0;
+      time_q        <= '0;
+    end else begin
+      stage <= {stage[DEPTH-1:0], root_cmd};
+      if (time_q <= TIME_W'(FORM_BOUND)) time_q <= time_q + 1'b1;
+      unique case (root_q)
+        ROOT_READY: if (&ready) root_q <= ROOT_START;
+        ROOT_START: root_q <= ROOT_POLL;
+        ROOT_POLL: begin
+          if (gap_q == '0) begin
+            gap_q <= GAP_W'(POLL_GAP - 1);
+          end else begin
+            gap_q <= gap_q - 1'b1;
+          end
+          // Read the reduction of the last poll just before the next one
+          if (gap_q == GAP_W'(1)) begin
+            quiet_polls_q <= (&stable) ? quiet_polls_q + 1'b1 : 2'd0;
+            if ((&stable) && quiet_polls_q == 2'd1) root_q <= ROOT_DONE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Check the disabled set once formation has ended
+  logic formed;
+  assign formed = root_q == ROOT_DONE;
+
+  function automatic logic off(input int x, input int y);
+    if (x < 0 || y < 0 || x >= int'(COLS) || y >= int'(ROWS)) return 1'b0;
+    return !enabled[y*COLS+x];
+  endfunction
+
+  function automatic logic on(input int x, input int y);
+    if (x < 0 || y < 0 || x >= int'(COLS) || y >= int'(ROWS)) return 1'b0;
+    return enabled[y*COLS+x];
+  endfunction
+
+  // Flood the enabled set from its first tile
+  logic [TILES-1:0] reached;
+
+  always_comb begin
+    logic [TILES-1:0] first;
+    first   = enabled & ~(enabled - 1'b1);
+    reached = first;
+    for (int step = 0; step < TILES; step++) begin
+      for (int tile = 0; tile < TILES; tile++) begin
+        if (enabled[tile] && (
+            (tile % COLS != 0 && reached[tile-1]) ||
+            (tile % COLS != COLS - 1 && reached[tile+1]) ||
+            (tile >= COLS && reached[tile-COLS]) ||
+            (tile + COLS < TILES && reached[tile+COLS]))) begin
+          reached[tile] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_formation_ends : assert (formed || time_q <= TIME_W'(FORM_BOUND));
+    end
+    if (rst_ni && formed) begin
+      a_faults_disabled : assert ((harvest_q & enabled) == '0);
+      a_connected : assert (reached == enabled);
+    end
+  end
+
+  for (genvar y = 0; y < ROWS; y++) begin : g_check_row
+    for (genvar x = 0; x < COLS; x++) begin : g_check_col
+      always_comb begin
+        if (rst_ni && formed && on(x, y)) begin
+          a_rule_neighbors :
+          assert (int'(off(x, y + 1)) + int'(off(x + 1, y)) + int'(off(x, y - 1))
+                  + int'(off(x - 1, y)) <= 1);
+          a_rule_distance :
+          assert (!((off(x - 1, y) || off(x + 1, y)) && (off(x, y - 2) || off(x, y + 2)))
+                  && !((off(x, y - 1) || off(x, y + 1)) && (off(x - 2, y) || off(x + 2, y))));
+          a_not_isolated :
+          assert (enabled == (TILES'(1) << (y * COLS + x))
+                  || on(x, y + 1) || on(x + 1, y) || on(x, y - 1) || on(x - 1, y));
+        end
+      end
+
+      // A union of disjoint rectangles shows no inner corner and no diagonal pair in any 2x2 window
+      if (x < COLS - 1 && y < ROWS - 1) begin : g_window
+        always_comb begin
+          if (rst_ni && formed) begin
+            a_rectangles :
+            assert (int'(off(x, y)) + int'(off(x + 1, y)) + int'(off(x, y + 1))
+                    + int'(off(x + 1, y + 1)) != 3
+                    && !(off(x, y) && off(x + 1, y + 1) && on(x + 1, y) && on(x, y + 1))
+                    && !(on(x, y) && on(x + 1, y + 1) && off(x + 1, y) && off(x, y + 1)));
+          end
+        end
+      end
+    end
+  end
+
+endmodule
