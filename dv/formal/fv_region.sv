@@ -6,10 +6,10 @@ module fv_region
   parameter  int unsigned COLS       = 4,
   parameter  int unsigned ROWS       = 4,
   parameter  int unsigned MAX_FAULTS = 2,
-  parameter  int unsigned FORM_BOUND = 72,
+  parameter  int unsigned FORM_BOUND = 102,
   localparam int unsigned TILES      = COLS * ROWS
 ) (
-  input logic clk_i,
+  input logic             clk_i,
   input logic [TILES-1:0] harvest_i
 );
 
@@ -33,27 +33,30 @@ module fv_region
     ROOT_DONE
   } root_state_e;
 
-  logic                                           started_q = 1'b0;
-  logic                                           rst_ni;
-  logic         [                    TILES-1:0]   harvest_q;
+  logic                                    started_q = 1'b0;
+  logic                                    rst_ni;
+  logic         [ TILES-1:0]               harvest_q;
 
-  logic         [                    TILES-1:0]   alive;
-  logic         [                    TILES-1:0]   ready;
-  logic         [                    TILES-1:0]   quiet;
-  logic         [                    TILES-1:0]   poll;
-  logic         [                    TILES-1:0]   stable;
-  logic         [                    TILES-1:0]   enabled;
-  epoch_phase_e [                    TILES-1:0]   phase;
-  region_side_t [                    TILES-1:0][NUM_DIRS-1:0] rside_in;
-  region_side_t [                    TILES-1:0][NUM_DIRS-1:0] rside_out;
-  logic         [                    TILES-1:0][NUM_DIRS-1:0] nbr_alive;
+  logic         [ TILES-1:0]               alive;
+  logic         [ TILES-1:0]               ready;
+  logic         [ TILES-1:0]               quiet;
+  logic         [ TILES-1:0]               poll;
+  logic         [ TILES-1:0]               stable;
+  logic         [ TILES-1:0]               enabled;
+  epoch_phase_e [ TILES-1:0]               phase;
+  region_side_t [ TILES-1:0][NUM_DIRS-1:0] rside_in;
+  region_side_t [ TILES-1:0][NUM_DIRS-1:0] rside_out;
+  logic         [ TILES-1:0][NUM_DIRS-1:0] nbr_alive;
 
-  tree_stage_t                                    root_cmd;
-  tree_stage_t  [                      DEPTH:0]   stage;
-  root_state_e                                    root_q;
-  logic         [                    GAP_W-1:0]   gap_q;
-  logic         [                          1:0]   quiet_polls_q;
-  logic         [                   TIME_W-1:0]   time_q;
+  tree_stage_t                             root_cmd;
+  tree_stage_t  [   DEPTH:0]               stage;
+  root_state_e                             root_q;
+  epoch_phase_e                            pass_q;
+  logic         [       1:0]               rounds_q;
+  logic                                    changed_q;
+  logic         [ GAP_W-1:0]               gap_q;
+  logic         [       1:0]               quiet_polls_q;
+  logic         [TIME_W-1:0]               time_q;
 
   // Hold reset in the first cycle only
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -121,14 +124,14 @@ module fv_region
         end
       end
 
-      node_status_t                          status;
-      logic         [      NUM_DIRS-1:0]     conn;
-      region_rec_t  [REGION_RECORDS-1:0]     records;
-      logic         [     NUM_TURNS-1:0]     mask;
-      logic                                  bead_init;
-      bead_pos_e                             cw_init;
-      bead_pos_e                             ccw_init;
-      bead_limit_t                           limit;
+      node_status_t                      status;
+      logic         [      NUM_DIRS-1:0] conn;
+      region_rec_t  [REGION_RECORDS-1:0] records;
+      logic         [     NUM_TURNS-1:0] mask;
+      logic                              bead_init;
+      bead_pos_e                         cw_init;
+      bead_pos_e                         ccw_init;
+      bead_limit_t                       limit;
 
       bk_region #(
         .COLS(COLS),
@@ -162,41 +165,58 @@ module fv_region
     end
   end
 
-  // Root: wait for every node, enter PHASE_FORM, poll until two polls in a row find all quiet
+  // Root: wait for every node, then run formation and cut passes. A pass polls until two polls
+  // in a row find every node quiet, and a cut pass that found a change is followed by another
+  // pair of passes.
   always_comb begin
     root_cmd = STAGE_IDLE;
-    if (root_q == ROOT_START) root_cmd = '{valid: 1'b1, poll: 1'b0, phase: PHASE_FORM};
-    if (root_q == ROOT_POLL && gap_q == '0 && quiet_polls_q != 2'd2) begin
-      root_cmd = '{valid: 1'b1, poll: 1'b1, phase: PHASE_FORM};
-    end
+    if (root_q == ROOT_START) root_cmd = '{valid: 1'b1, poll: 1'b0, phase: pass_q};
+    if (root_q == ROOT_POLL && gap_q == '0) root_cmd = '{valid: 1'b1, poll: 1'b1, phase: pass_q};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage         <= '0;
       root_q        <= ROOT_READY;
+      pass_q        <= PHASE_FORM;
+      rounds_q      <= 2'd1;
       gap_q         <= '0;
       quiet_polls_q <= '0;
+      changed_q     <= 1'b0;
       time_q        <= '0;
     end else begin
       stage <= {stage[DEPTH-1:0], root_cmd};
       if (time_q <= TIME_W'(FORM_BOUND)) time_q <= time_q + 1'b1;
       unique case (root_q)
         ROOT_READY: if (&ready) root_q <= ROOT_START;
-        ROOT_START: root_q <= ROOT_POLL;
+        ROOT_START: begin
+          root_q        <= ROOT_POLL;
+          gap_q         <= '0;
+          quiet_polls_q <= '0;
+          changed_q     <= 1'b0;
+        end
         ROOT_POLL: begin
-          if (gap_q == '0) begin
-            gap_q <= GAP_W'(POLL_GAP - 1);
-          end else begin
-            gap_q <= gap_q - 1'b1;
-          end
+          gap_q <= (gap_q == '0) ? GAP_W'(POLL_GAP - 1) : gap_q - 1'b1;
+
           // Read the reduction of the last poll just before the next one
           if (gap_q == GAP_W'(1)) begin
             quiet_polls_q <= (&stable) ? quiet_polls_q + 1'b1 : 2'd0;
-            if ((&stable) && quiet_polls_q == 2'd1) root_q <= ROOT_DONE;
+            changed_q     <= changed_q || !(&stable);
+            if ((&stable) && quiet_polls_q == 2'd1) begin
+              if (pass_q == PHASE_FORM) begin
+                pass_q <= PHASE_CUT;
+                root_q <= ROOT_START;
+              end else if (changed_q) begin
+                pass_q   <= PHASE_FORM;
+                rounds_q <= rounds_q + 1'b1;
+                root_q   <= ROOT_START;
+              end else begin
+                root_q <= ROOT_DONE;
+              end
+            end
           end
         end
-        default: ;
+        default:    ;
       endcase
     end
   end
@@ -238,6 +258,7 @@ module fv_region
   always_comb begin
     if (rst_ni) begin
       a_formation_ends : assert (formed || time_q <= TIME_W'(FORM_BOUND));
+      a_two_rounds : assert (rounds_q <= 2'd2);
     end
     if (rst_ni && formed) begin
       a_faults_disabled : assert ((harvest_q & enabled) == '0);
@@ -250,14 +271,43 @@ module fv_region
       always_comb begin
         if (rst_ni && formed && on(x, y)) begin
           a_rule_neighbors :
-          assert (int'(off(x, y + 1)) + int'(off(x + 1, y)) + int'(off(x, y - 1))
-                  + int'(off(x - 1, y)) <= 1);
+          assert (int'(off(
+              x, y + 1
+          )) + int'(off(
+              x + 1, y
+          )) + int'(off(
+              x, y - 1
+          )) + int'(off(
+              x - 1, y
+          )) <= 1);
           a_rule_distance :
-          assert (!((off(x - 1, y) || off(x + 1, y)) && (off(x, y - 2) || off(x, y + 2)))
-                  && !((off(x, y - 1) || off(x, y + 1)) && (off(x - 2, y) || off(x + 2, y))));
+          assert (!((off(
+              x - 1, y
+          ) || off(
+              x + 1, y
+          )) && (off(
+              x, y - 2
+          ) || off(
+              x, y + 2
+          ))) && !((off(
+              x, y - 1
+          ) || off(
+              x, y + 1
+          )) && (off(
+              x - 2, y
+          ) || off(
+              x + 2, y
+          ))));
           a_not_isolated :
-          assert (enabled == (TILES'(1) << (y * COLS + x))
-                  || on(x, y + 1) || on(x + 1, y) || on(x, y - 1) || on(x - 1, y));
+          assert (enabled == (TILES'(1) << (y * COLS + x)) || on(
+              x, y + 1
+          ) || on(
+              x + 1, y
+          ) || on(
+              x, y - 1
+          ) || on(
+              x - 1, y
+          ));
         end
       end
 
@@ -266,10 +316,31 @@ module fv_region
         always_comb begin
           if (rst_ni && formed) begin
             a_rectangles :
-            assert (int'(off(x, y)) + int'(off(x + 1, y)) + int'(off(x, y + 1))
-                    + int'(off(x + 1, y + 1)) != 3
-                    && !(off(x, y) && off(x + 1, y + 1) && on(x + 1, y) && on(x, y + 1))
-                    && !(on(x, y) && on(x + 1, y + 1) && off(x + 1, y) && off(x, y + 1)));
+            assert (int'(off(
+                x, y
+            )) + int'(off(
+                x + 1, y
+            )) + int'(off(
+                x, y + 1
+            )) + int'(off(
+                x + 1, y + 1
+            )) != 3 && !(off(
+                x, y
+            ) && off(
+                x + 1, y + 1
+            ) && on(
+                x + 1, y
+            ) && on(
+                x, y + 1
+            )) && !(on(
+                x, y
+            ) && on(
+                x + 1, y + 1
+            ) && off(
+                x + 1, y
+            ) && off(
+                x, y + 1
+            )));
           end
         end
       end

@@ -2,14 +2,14 @@
 # bounded, for every pattern of up to two harvested tiles
 [options]
 mode bmc
-depth 76
-timeout 900
+depth 106
+timeout 1200
 
 [engines]
 abc bmc3
 
 [script]
-read_slang --top fv_region -G COLS=4 -G ROWS=4 -G MAX_FAULTS=2 -G FORM_BOUND=72 bk_pkg.sv bk_region_ring.sv bk_region.sv fv_region.sv
+read_slang --top fv_region -G COLS=4 -G ROWS=4 -G MAX_FAULTS=2 -G FORM_BOUND=102 bk_pkg.sv bk_region_ring.sv bk_region.sv fv_region.sv
 prep -top fv_region
 async2sync
 

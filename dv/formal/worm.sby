@@ -7,7 +7,7 @@ d4
 [options]
 d2: mode prove
 d4: mode bmc
-d4: depth 10
+d4: depth 11
 timeout 600
 
 [engines]
