@@ -141,6 +141,62 @@ A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
 it as a known issue.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, at most four at
+a time, and fails on a failed, undecided or timed-out proof. It is not part
+of ``make ci``. The properties are written from this specification in
+wrapper modules that model the neighbors of the units with free inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and build
+     - Property
+     - Depth
+   * - ``credit_d2``, ``credit_d4``
+     - ``bk_xbar_out`` at ``FIFO_DEPTH`` 2 and 4
+     - Credit count, flit on the link, downstream occupancy and returning
+       credit add up to ``FIFO_DEPTH`` on every mesh output, and the
+       downstream FIFO never overflows
+     - unbounded
+   * - ``worm_d2``, ``worm_d4``
+     - five input ports, the allocator and the crossbar at ``FIFO_DEPTH`` 2
+       and 4
+     - Worm contiguity on every output: after a head, every flit up to its
+       tail comes from the head's input, in order, with no head in between
+     - unbounded at depth 2, 11 cycles at depth 4
+   * - ``grant``
+     - ``bk_alloc``
+     - The grant bounds of the ordering table: four grants to other inputs
+       for a mesh input, 36 for the local input
+     - unbounded
+   * - ``region``
+     - 16 region units on 4x4 with the root and the control tree modelled,
+       up to two harvested tiles
+     - Formation and cut passes end within 102 cycles in at most two rounds,
+       and the disabled set then holds every harvested tile, is closed under
+       both formation rules, forms disjoint rectangles, and leaves no enabled
+       tile isolated or cut off
+     - 106 cycles
+   * - ``beads``
+     - six bead controllers on one column segment, with the heads, worms and
+       west neighbors modelled
+     - One bead of each kind per segment, no clockwise or counter-clockwise
+       right boundary, no commit while the lost turn is held, a head could
+       take it or a head granted toward it has not left the feeding
+       neighbor, and no move past a stop of the limits
+     - unbounded
+
+The one-router proofs run on the units rather than on ``bk_router``, because
+the router's data path waits behind region formation and the control tree.
+The units take connectivity, fences and credits as free inputs, which covers
+every value the router can give them. The allocator, crossbar and link
+checkers also run as concurrent assertions in simulation when a test adds
+``dv/formal/fv_bind.f`` to its file lists.
+
 Planted faults
 --------------
 
@@ -167,8 +223,7 @@ Two retirement tests are planned from the second review: a request-response
 tile model that must keep taking requests while its response waits, during a
 retirement (S2), and a head held behind an unaccepted error response while a
 retirement pauses the mesh, checked against the new map when the ingress
-reopens (S4). Bead migration, retirement, router windows, the formal proofs (credit conservation, worm contiguity and the grant bound on one
-router, the bead controller on a six-node column, region formation on 4x4,
-bounded delivery on 3x3) and line and branch coverage are not yet run. The
+reopens (S4). Bead migration, retirement, router windows, a formal proof of bounded
+delivery on 3x3 and line and branch coverage are not yet run. The
 review table in ``design_review.rst`` marks each finding whose test waits for
 one of these.

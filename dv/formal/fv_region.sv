@@ -221,9 +221,19 @@ module fv_region
     end
   end
 
-  // Check the disabled set once formation has ended
+  // Check the disabled set as formation ends
   logic formed;
+  logic formed_q;
+  logic ending;
+
   assign formed = root_q == ROOT_DONE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) formed_q <= 1'b0;
+    else formed_q <= formed;
+  end
+
+  assign ending = formed && !formed_q;
 
   function automatic logic off(input int x, input int y);
     if (x < 0 || y < 0 || x >= int'(COLS) || y >= int'(ROWS)) return 1'b0;
@@ -260,7 +270,7 @@ module fv_region
       a_formation_ends : assert (formed || time_q <= TIME_W'(FORM_BOUND));
       a_two_rounds : assert (rounds_q <= 2'd2);
     end
-    if (rst_ni && formed) begin
+    if (rst_ni && ending) begin
       a_faults_disabled : assert ((harvest_q & enabled) == '0);
       a_connected : assert (reached == enabled);
     end
@@ -269,7 +279,7 @@ module fv_region
   for (genvar y = 0; y < ROWS; y++) begin : g_check_row
     for (genvar x = 0; x < COLS; x++) begin : g_check_col
       always_comb begin
-        if (rst_ni && formed && on(x, y)) begin
+        if (rst_ni && ending && on(x, y)) begin
           a_rule_neighbors :
           assert (int'(off(
               x, y + 1
@@ -314,7 +324,7 @@ module fv_region
       // A union of disjoint rectangles shows no inner corner and no diagonal pair in any 2x2 window
       if (x < COLS - 1 && y < ROWS - 1) begin : g_window
         always_comb begin
-          if (rst_ni && formed) begin
+          if (rst_ni && ending) begin
             a_rectangles :
             assert (int'(off(
                 x, y

@@ -104,8 +104,12 @@ def prepare(build):
                    stdout=subprocess.DEVNULL)
     for path in glob.glob(os.path.join(HERE, "*.sv")):
         shutil.copy(path, rtl)
+    # Start each .sby file with a fresh status database, which its tasks share
     for path in glob.glob(os.path.join(HERE, "*.sby")):
         shutil.copy(path, build)
+        status = os.path.join(build, os.path.splitext(os.path.basename(path))[0])
+        if os.path.isdir(status):
+            shutil.rmtree(status)
 
 
 def run(proof, build):
