@@ -7,10 +7,10 @@ module fv_region
   parameter  int unsigned ROWS       = 4,
   parameter  int unsigned MAX_FAULTS = 2,
   parameter  int unsigned FORM_BOUND = 102,
-  localparam int unsigned TILES      = COLS * ROWS
+  localparam int unsigned TILES      = COLS * ROWS,
+  localparam int unsigned TILE_W     = $clog2(TILES)
 ) (
-  input logic             clk_i,
-  input logic [TILES-1:0] harvest_i
+  input logic clk_i
 );
 
   localparam int unsigned DEPTH = (ROWS - 1) + (COLS - 1);
@@ -35,7 +35,7 @@ module fv_region
 
   logic                                    started_q = 1'b0;
   logic                                    rst_ni;
-  logic         [ TILES-1:0]               harvest_q;
+  logic         [ TILES-1:0]               harvest;
 
   logic         [ TILES-1:0]               alive;
   logic         [ TILES-1:0]               ready;
@@ -62,16 +62,22 @@ module fv_region
   always_ff @(posedge clk_i) started_q <= 1'b1;
   assign rst_ni = started_q;
 
-  // Keep the fuses of the first cycle, with a limited number of faults
+  // Harvest up to MAX_FAULTS tiles, chosen freely before reset and held. Naming the tiles by
+  // index rather than as a free vector with a count gives the solver far fewer choices.
+  logic [MAX_FAULTS-1:0][TILE_W-1:0] fault_q;
+  logic [MAX_FAULTS-1:0]             fault_on_q;
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) harvest_q <= harvest_i;
+    fault_q    <= fault_q;
+    fault_on_q <= fault_on_q;
   end
 
   always_comb begin
-    int unsigned faults;
-    faults = 0;
-    for (int tile = 0; tile < TILES; tile++) faults += int'(harvest_q[tile]);
-    if (rst_ni) assume (faults <= MAX_FAULTS && harvest_q == harvest_i);
+    harvest = '0;
+    for (int fault = 0; fault < MAX_FAULTS; fault++) begin
+      if (fault_on_q[fault]) harvest |= TILES'(1) << fault_q[fault];
+      assume (32'(fault_q[fault]) < TILES);
+    end
   end
 
   for (genvar y = 0; y < ROWS; y++) begin : g_row
@@ -140,7 +146,7 @@ module fv_region
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .coord_i     ('{y: COORD_W'(y), x: COORD_W'(x)}),
-        .harvest_i   (harvest_i[T]),
+        .harvest_i   (harvest[T]),
         .retire_req_i(1'b0),
         .retire_i    (1'b0),
         .nbr_alive_i (nbr_alive[T]),
@@ -271,7 +277,7 @@ module fv_region
       a_two_rounds : assert (rounds_q <= 2'd2);
     end
     if (rst_ni && ending) begin
-      a_faults_disabled : assert ((harvest_q & enabled) == '0);
+      a_faults_disabled : assert ((harvest & enabled) == '0);
       a_connected : assert (reached == enabled);
     end
   end

@@ -169,6 +169,8 @@ def main():
     if not proofs:
         sys.exit("formal: no proofs found")
 
+    # Start the longest proofs first
+    proofs.sort(key=lambda proof: -proof.timeout)
     print(f"formal: {len(proofs)} proofs, {args.jobs} at a time, logs in {build}", flush=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
