@@ -173,14 +173,15 @@ wrapper modules that model the neighbors of the units with free inputs.
      - The grant bounds of the ordering table: four grants to other inputs
        for a mesh input, 36 for the local input
      - unbounded
-   * - ``region``
+   * - ``region_f1``, ``region_f2``
      - 16 region units on 4x4 with the root and the control tree modelled,
-       up to two harvested tiles
-     - Formation and cut passes end within 102 cycles in at most two rounds,
+       one harvested tile, and up to two
+     - Formation and cut passes end within 86 and 102 cycles in at most two
+       rounds,
        and the disabled set then holds every harvested tile, is closed under
        both formation rules, forms disjoint rectangles, and leaves no enabled
        tile isolated or cut off
-     - 106 cycles
+     - 90 and 106 cycles
    * - ``beads``
      - six bead controllers on one column segment, with the heads, worms and
        west neighbors modelled
