@@ -190,6 +190,12 @@ wrapper modules that model the neighbors of the units with free inputs.
        take it or a head granted toward it has not left the feeding
        neighbor, and no move past a stop of the limits
      - unbounded
+   * - ``delivery``
+     - nine router data paths on 3x3 at the initial beads, no faults
+     - One packet of one to four flits between any two tiles is delivered at
+       its destination only, exactly once, in order and intact, within 19
+       cycles
+     - 25 cycles
 
 The one-router proofs run on the units rather than on ``bk_router``, because
 the router's data path waits behind region formation and the control tree.
@@ -224,7 +230,8 @@ Two retirement tests are planned from the second review: a request-response
 tile model that must keep taking requests while its response waits, during a
 retirement (S2), and a head held behind an unaccepted error response while a
 retirement pauses the mesh, checked against the new map when the ingress
-reopens (S4). Bead migration, retirement, router windows, a formal proof of bounded
-delivery on 3x3 and line and branch coverage are not yet run. The
+reopens (S4). Bead migration, retirement, router windows, delivery proofs with
+longer packets or other traffic, and line and branch coverage are not yet
+run. The
 review table in ``design_review.rst`` marks each finding whose test waits for
 one of these.
