@@ -177,10 +177,9 @@ wrapper modules that model the neighbors of the units with free inputs.
      - 16 region units on 4x4 with the root and the control tree modelled,
        one harvested tile, and up to two
      - Formation and cut passes end within 86 and 102 cycles in at most two
-       rounds,
-       and the disabled set then holds every harvested tile, is closed under
-       both formation rules, forms disjoint rectangles, and leaves no enabled
-       tile isolated or cut off
+       rounds, and the disabled set then holds every harvested tile, is
+       closed under both formation rules, forms disjoint rectangles, and
+       leaves no enabled tile isolated or cut off
      - 90 and 106 cycles
    * - ``beads``
      - six bead controllers on one column segment, with the heads, worms and
