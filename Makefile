@@ -26,7 +26,7 @@ PARAMS_static  := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4 RUNTIME_RETIRE=0
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep formal
 
 all: ci
 
@@ -100,6 +100,10 @@ test-sim:
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants -j $(JOBS) --units $(MUTANT_UNITS)
+
+# Formal proofs of dv/formal, not part of ci
+formal:
+	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal -j 4
 
 clean:
 	rm -rf $(BUILD)
