@@ -593,6 +593,13 @@ seed that it prints.
        above and below), which passes with the join; the other patterns
        were not run again
      - 4 minutes
+   * - 5x5, bead migration, every pattern of up to two faults
+       (``--migration``)
+     - 285 distinct disabled sets, 145,777 states (every placement within
+       limits, one segment at a time, and the fenced and committed steps of
+       every legal move), 95,308 distinct
+     - no failure
+     - 26 minutes on 3 processes of a loaded machine
    * - ``make model-sweep``, seeded patterns of 1 fault up to 15 % of the
        tiles on 4x4, 5x5, 6x6, 6x10, 8x8, 12x8 and 16x16
      - 2,396 patterns, 2,386 that leave tiles enabled, 9,484 bead states at
