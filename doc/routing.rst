@@ -634,8 +634,11 @@ No pattern that the runs above checked fails with the shadow join in place.
 The join is conservative: it looks only at whether other regions' rings lie
 on both sides, and joins where no ring would form too. On 4x9 with (1,1),
 (0,4) and (1,7) faulty the regions apart are deadlock-free, yet the FB-4 is
-grown to the north edge, and 25 tiles of 36 stay enabled instead of 33. A
-narrower test that still covers every case has not been found.
+grown to the north edge, and 25 tiles of 36 stay enabled instead of 33. On
+5x5 with (2,0), (0,2) and (2,4) faulty, the only pattern of up to three faults
+that the join changes, the regions apart are deadlock-free too, and 10 tiles
+stay enabled instead of 22. A narrower test that still covers every case has
+not been found.
 
 Harvest patterns
 ----------------
