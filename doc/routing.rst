@@ -602,10 +602,11 @@ seed that it prints.
      - 26 minutes on 3 processes of a loaded machine
    * - ``make model-sweep``, seeded patterns of 1 fault up to 15 % of the
        tiles on 4x4, 5x5, 6x6, 6x10, 8x8, 12x8 and 16x16
-     - 2,396 patterns, 2,386 that leave tiles enabled, 9,484 bead states at
-       the initial beads and the limit extremes
+     - 2,396 patterns, 2,381 that leave tiles enabled (14 changed by the
+       shadow join), 9,455 bead states at the initial beads and the limit
+       extremes
      - no failure
-     - 17 minutes on 3 processes of a loaded machine
+     - 8 minutes on 2 processes of a shared machine
 
 Seeded patterns draw their faults with the seed of the name
 ``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You
@@ -620,8 +621,11 @@ with::
     python3 -m pytest dv/model/test_regions.py -m exhaustive -s
 
 The default run checks the 5x5 patterns up to two faults and the harvest
-patterns at the initial beads and the four joint extremes, and takes about 20
-seconds. The exhaustive tests take 90 seconds more. The same proofs run from
+patterns at the initial beads and the four joint extremes. The 5x5 run up to
+three faults, the harvest run at every bead state, the 16x16 shadow join and
+a migration sample are marked ``exhaustive``. With two processes on a shared
+8-core machine the default run of every model test took 173 seconds and the
+exhaustive tests 302 seconds (``make test-model``). The same proofs run from
 the command line::
 
     python3 dv/model/bk_regions.py --cols 5 --rows 5 --faults 3
