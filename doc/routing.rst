@@ -607,6 +607,13 @@ seed that it prints.
        extremes
      - no failure
      - 8 minutes on 2 processes of a shared machine
+   * - Two further sweeps of 12x8 and 16x16 only, four times the counts
+       (``sweep.py --size 12x8 --size 16x16 --scale 4`` and
+       ``--size 16x16 --scale 4``)
+     - 448 patterns, 423 that leave tiles enabled (7 changed by the shadow
+       join)
+     - no failure
+     - 8 minutes on 4 processes
 
 Seeded patterns draw their faults with the seed of the name
 ``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You
