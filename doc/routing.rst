@@ -664,12 +664,27 @@ seed that it prints.
        above and below), which passes with the join; the other patterns
        were not run again
      - 4 minutes
+   * - 5x5, bead migration, every pattern of up to two faults
+       (``--migration``)
+     - 285 distinct disabled sets, 145,777 states (every placement within
+       limits, one segment at a time, and the fenced and committed steps of
+       every legal move), 95,308 distinct
+     - no failure
+     - 26 minutes on 3 processes of a loaded machine
    * - ``make model-sweep``, seeded patterns of 1 fault up to 15 % of the
        tiles on 4x4, 5x5, 6x6, 6x10, 8x8, 12x8 and 16x16
-     - 2,396 patterns, 2,386 that leave tiles enabled, 9,484 bead states at
-       the initial beads and the limit extremes
+     - 2,396 patterns, 2,381 that leave tiles enabled (14 changed by the
+       shadow join), 9,455 bead states at the initial beads and the limit
+       extremes
      - no failure
-     - 17 minutes on 3 processes of a loaded machine
+     - 8 minutes on 2 processes of a shared machine
+   * - Two further sweeps of 12x8 and 16x16 only, four times the counts
+       (``sweep.py --size 12x8 --size 16x16 --scale 4`` and
+       ``--size 16x16 --scale 4``)
+     - 448 patterns, 423 that leave tiles enabled (7 changed by the shadow
+       join)
+     - no failure
+     - 8 minutes on 4 processes
 
 Seeded patterns draw their faults with the seed of the name
 ``pattern-CxR-F-K`` for pattern ``K`` of ``F`` faults on ``C`` by ``R``. You
@@ -684,8 +699,11 @@ with::
     python3 -m pytest dv/model/test_regions.py -m exhaustive -s
 
 The default run checks the 5x5 patterns up to two faults and the harvest
-patterns at the initial beads and the four joint extremes, and takes about 20
-seconds. The exhaustive tests take 90 seconds more. The same proofs run from
+patterns at the initial beads and the four joint extremes. The 5x5 run up to
+three faults, the harvest run at every bead state, the 16x16 shadow join and
+a migration sample are marked ``exhaustive``. With two processes on a shared
+8-core machine the default run of every model test took 173 seconds and the
+exhaustive tests 302 seconds (``make test-model``). The same proofs run from
 the command line::
 
     python3 dv/model/bk_regions.py --cols 5 --rows 5 --faults 3
@@ -698,8 +716,11 @@ No pattern that the runs above checked fails with the shadow join in place.
 The join is conservative: it looks only at whether other regions' rings lie
 on both sides, and joins where no ring would form too. On 4x9 with (1,1),
 (0,4) and (1,7) faulty the regions apart are deadlock-free, yet the FB-4 is
-grown to the north edge, and 25 tiles of 36 stay enabled instead of 33. A
-narrower test that still covers every case has not been found.
+grown to the north edge, and 25 tiles of 36 stay enabled instead of 33. On
+5x5 with (2,0), (0,2) and (2,4) faulty, the only pattern of up to three faults
+that the join changes, the regions apart are deadlock-free too, and 10 tiles
+stay enabled instead of 22. A narrower test that still covers every case has
+not been found.
 
 Harvest patterns
 ----------------
