@@ -91,9 +91,9 @@ multiply driven net). `.ci/run` installs what these need and calls `make ci`.
 `make synth` synthesizes the default mesh and `make synth-router` one router.
 
 `make test` holds 115 reference-model tests (two of them the exhaustive
-proofs, one an expected failure listed below), the register header check, 101
-simulation tests (80 pass, 21 are known issues: 9 throughput measurements and
-12 retirement and router window tests, listed below) and the 30 mutants.
+proofs, one an expected failure listed below), the register header check, 104
+simulation tests (85 pass, 19 are known issues: 9 throughput measurements and
+10 retirement and router window tests, listed below) and the 30 mutants.
 `.ci/run` took 543 s and 590 s in two runs on an 8-core machine, before the
 retirement tests were added.
 The tool bindings are in `tools/` (see `tools/README.rst`).
