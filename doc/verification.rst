@@ -124,8 +124,15 @@ seed is derived from its name, so no seed is stored.
    * - ``route_4x4``, ``route_12x8``
      - unit
      - ``bk_route`` against the model: candidates and LBDR dependences for
-       every node, input and destination, connectivity, the credit selection,
-       the tie rule and the held choice
+       every node, input and destination, the next-node turns, connectivity,
+       the selection (unlocked outputs, then credits, then the tie rule), the
+       held choice, leaving a locked output and the frozen choice
+   * - ``alloc_bound``
+     - unit
+     - ``bk_alloc`` under heavy contention for one output, with stalled tail
+       pops and heads behind tails: work conservation, and the grant bounds
+       of the ordering table counted in the testbench. Every mesh input must
+       reach the bound of four and the local input must wait past its yield.
    * - ``region_4x4``, ``region_5x5``, ``region_12x8``
      - unit
      - A grid of ``bk_region`` driven through the phases like the root, on
@@ -148,8 +155,9 @@ seed is derived from its name, so no seed is stored.
      - Uniform random traffic on the fixed harvest patterns
    * - ``perf_harvest_0`` to ``perf_harvest_7``
      - 12x8 at 256 bits
-     - Throughput per enabled tile on the fixed harvest patterns against
-       0.20, with the model's enabled count and bounds beside each figure
+     - Peak accepted throughput per enabled tile of the load sweep on the
+       fixed harvest patterns against 0.20, with the model's enabled count and
+       bounds beside each figure
    * - ``tlast_stall``
      - 4x4
      - Length mismatches behind a full error channel
@@ -164,9 +172,14 @@ seed is derived from its name, so no seed is stored.
      - A 16-flit packet's body at one flit per cycle
    * - ``perf_saturation``
      - 12x8 at 256 bits
-     - Uniform random 4-flit packets with every source always offering,
-       2,000 cycles of warm-up and a 10,000-cycle window, against 0.30 flits
-       per node per cycle
+     - Peak accepted throughput of a Bernoulli load sweep of uniform random
+       4-flit packets, against 0.30 flits per node per cycle
+   * - ``perf_saturation_depth16``, ``perf_saturation_static``,
+       ``perf_transpose``, ``perf_transpose_static``
+     - 12x8 at depth 16, 12x8 without bead migration, 8x8 with and without
+       bead migration
+     - The same sweep at depth 16, without bead migration and under
+       transpose traffic, reported as figures without a target
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
