@@ -26,6 +26,7 @@ NODE_SACRIFICED = 7
 NODE_CW = 8
 NODE_CCW = 10
 NODE_RECORDS = 12
+NODE_JOINED = 15
 NODE_CONN = 16
 NODE_DIGITS = 6
 
@@ -67,7 +68,8 @@ class Pattern:
     a second formation.
     """
 
-    def __init__(self, name, mesh, feeds, expect=None, previous=None, previous_sacrificed=None):
+    def __init__(self, name, mesh, feeds, expect=None, previous=None, previous_sacrificed=None,
+                 previous_joined=None):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
@@ -80,13 +82,15 @@ class Pattern:
             self.formation = br.retire(previous, set(self.feeds) - previous.faulty)
         self.region_map = br.RegionMap(self.formation)
         self.sacrificed = self.formation.sacrificed | (previous_sacrificed or frozenset())
+        self.joined = self.formation.joined | (previous_joined or frozenset())
 
     def retire(self, retirements, name):
         """Pattern of the next epoch, with retire_req_i raised on the retired tiles."""
         feeds = dict(self.feeds)
         for node in retirements:
             feeds[node] = feeds.get(node, 0) | FEED_RETIRE
-        return Pattern(name, self.mesh, feeds, previous=self.formation, previous_sacrificed=self.sacrificed)
+        return Pattern(name, self.mesh, feeds, previous=self.formation, previous_sacrificed=self.sacrificed,
+                       previous_joined=self.joined)
 
     def retire_later(self, retirements, name):
         """The next epoch as one table: boot inputs of this pattern, retire_i on the retired tiles."""
@@ -215,6 +219,21 @@ def directed_patterns(mesh):
         add("shadow-join", {at(0, 4): FEED_HARVEST, at(2, 6): FEED_RETIRE, at(2, 2): FEED_HARVEST},
             {at(x, y) for x in range(3) for y in range(2, 8)}, ())
 
+    # Seeded patterns of 25 faults that need the shadow join, the first four found
+    if (cols, rows) == (16, 16):
+        index = kept = 0
+        while kept < 4 and index < 200:
+            name = f"join-16x16-{index}"
+            index += 1
+            faults = br.harvest_pattern(name, mesh, 25)
+            try:
+                formation = br.form(mesh, faults)
+            except ValueError:
+                continue
+            if formation.joined:
+                add(name, {node: FEED_HARVEST for node in faults})
+                kept += 1
+
     # Design review finding 8: column 5 fused off, then also (6,3) held in retirement
     if (cols, rows) == (12, 8):
         fuses = {at(5, y): FEED_HARVEST for y in (0, 2, 4, 6, 7)}
@@ -301,6 +320,7 @@ def node_word(pattern, node):
     word |= bool(feed & FEED_HARVEST) << NODE_HARVESTED
     word |= bool(pattern.feeds.get(node, 0) & FEED_RETIRE) << NODE_RETIRED
     word |= (node in pattern.sacrificed) << NODE_SACRIFICED
+    word |= (node in pattern.joined) << NODE_JOINED
     if enabled:
         beads = region_map.initial_beads()
         word |= beads.cw[node] << NODE_CW
@@ -434,8 +454,8 @@ def write_files(mesh, patterns, out_dir, command, kind):
             f"names.hex: one {NAME_CHARS}-character ASCII name per pattern, right-aligned.\n"
             f"status.hex: one {NODE_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
             f"  harvest_i 0, retire_req_i 1, retired in the second formation 2, enabled 4, harvested 5,\n"
-            f"  retired 6, sacrificed 7,\n"
-            f"  cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12, conn 19:16.\n"
+            f"  retired 6, sacrificed 7, cw 9:8 and ccw 11:10 (bead_pos_e), record count 14:12,\n"
+            f"  joined by the shadow join 15, conn 19:16.\n"
             f"records.hex: {REGION_RECORDS} words per pattern and node, in any order, zero when unused:\n"
             f"  ref_row 3:0, ext_north 4, ext_south 5, pos 9:6 (ring_pos_e), y_hi 13:10, x_hi 17:14,\n"
             f"  y_lo 21:18, x_lo 25:22, type 29:26 (region_type_e), valid 30.\n"
