@@ -1094,7 +1094,7 @@ module tb_noc
     end
   end
 
-  // Count the flits leaving every router output and the outcome of every packet
+  // Count the flits leaving every router output and the packets ejected at every tile
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
@@ -1180,9 +1180,11 @@ module tb_noc
     ranks[PHASE_RUN_VALUE]    = 0;
     ranks[PHASE_PAUSE_VALUE]  = 1;
     ranks[PHASE_DRAIN_VALUE]  = 2;
+    // Take the region phases as one group, because formation, cut, class and join repeat
     ranks[PHASE_FORM_VALUE]   = 3;
     ranks[PHASE_CUT_VALUE]    = 3;
-    ranks[2]                  = 4;
+    ranks[2]                  = 3;
+    ranks[PHASE_JOIN_VALUE]   = 3;
     ranks[PHASE_EXTEND_VALUE] = 5;
     ranks[PHASE_MAP_VALUE]    = 6;
     ranks[PHASE_RESUME_VALUE] = 7;
@@ -1455,7 +1457,7 @@ module tb_noc
   endtask
 
   // Retire in light traffic and compare the windows before and after
-  task automatic test_retire_windows(bit moves_reference);
+  task automatic test_retire_windows();
     bit              done;
     longint unsigned cycles;
     offer_len      = 0;
@@ -1694,6 +1696,34 @@ module tb_noc
     offering = 1'b0;
     drain("traffic after the reset");
     check_epoch_count(0);
+    check_refusals(1);
+  endtask
+
+  // Retire while every tile answers each request it takes with a response, taking further
+  // requests while its responses wait to be injected
+  task automatic test_retire_answers();
+    bit              done;
+    longint unsigned cycles;
+    offer_len      = 4;
+    offer_permille = 25;
+    offer_long_pct = 0;
+    env.random_knobs(1, 1);
+    env.answer_requests = 1'b1;
+    offering            = 1'b1;
+    repeat (1000) @(posedge clk);
+    $display("cycle %0d: %0d packets queued behind the answers", env.cycle, env.queued_packets());
+    begin_epoch(1);
+    follow_epoch(1, cycles, done);
+    if (!done) return;
+    end_epoch(1);
+    if (cycles > RETIRE_TARGET) begin
+      env.fail($sformatf("retirement took %0d cycles among answering tiles", cycles));
+    end
+    repeat (500) @(posedge clk);
+    offering = 1'b0;
+    drain("requests and answers after the retirement");
+    env.answer_requests = 1'b0;
+    check_epoch_count(1);
     check_refusals(1);
   endtask
 
@@ -2163,13 +2193,14 @@ module tb_noc
       "retire_at_boot": test_disabled_tile(1, 40 * TILES);
       "retire_load": test_retire_load(4);
       "retire_long": test_retire_load(PACKET_MAX_LEN);
-      "retire_reference": test_retire_windows(1);
-      "retire_several": test_retire_windows(0);
+      "retire_reference": test_retire_windows();
+      "retire_several": test_retire_windows();
       "retire_mid_epoch": test_retire_mid_epoch();
       "retire_partition": test_retire_partition();
       "retire_stuck": test_retire_stuck();
       "retire_reset": test_retire_reset();
       "retire_off": test_retire_off();
+      "retire_answers": test_retire_answers();
       "reset_mid_epoch": test_reset_mid_epoch();
       "retire_err_stall": test_retire_err_stall();
       "apb_windows": test_apb_windows();
