@@ -91,9 +91,9 @@ multiply driven net). `.ci/run` installs what these need and calls `make ci`.
 `make synth` synthesizes the default mesh and `make synth-router` one router.
 
 `make test` holds 115 reference-model tests (two of them the exhaustive
-proofs, one an expected failure listed below), the register header check, 104
-simulation tests (85 pass, 19 are known issues: 9 throughput measurements and
-10 retirement and router window tests, listed below) and the 30 mutants.
+proofs, one an expected failure listed below), the register header check, 114
+simulation tests (105 pass, 9 throughput measurements are known issues) and
+the 30 mutants.
 `.ci/run` took 543 s and 590 s in two runs on an 8-core machine, before the
 retirement tests were added.
 The tool bindings are in `tools/` (see `tools/README.rst`).
@@ -107,7 +107,7 @@ The tool bindings are in `tools/` (see `tools/README.rst`).
 | Back-to-back 4-flit worms on one link, depth 4 | 1.0 flit per cycle | 1.000 | `make test` (`perf_line_rate_depth4`) |
 | Back-to-back 4-flit worms on one link, depth 2 | 0.5 flit per cycle | 0.500 | `make test` (`perf_line_rate_depth2`) |
 | Saturation throughput, uniform random, 4-flit packets, 12x8, 256 bits, no faults | 0.30 flits per node per cycle | 0.163 (missed) | `make test` (`perf_saturation`) |
-| Retirement of one tile at 0.40 flits per tile per cycle, 4-flit packets, 12x8, 256 bits | 3,000 cycles from request to resumed injection | 1,214 cycles to the acknowledge (drain 242), in a trial copy of the testbench that knows the join phase | `make test` (`retire_load`, a known issue for its phase order) |
+| Retirement of one tile at 0.40 flits per tile per cycle, 4-flit packets, 12x8, 256 bits | 3,000 cycles from request to resumed injection | 1,214 cycles to the acknowledge (drain 242 cycles), 1,328 with 16-flit packets | `make test` (`retire_load`, `retire_long`) |
 
 Throughput per enabled tile with 10 % of the tiles harvested (ten faulty
 tiles on the default mesh, fixed patterns `harvest-0` to `harvest-7`), target
@@ -150,7 +150,6 @@ and 1 survives (below).
 | A mesh whose formation disables every tile | Specified (every packet is refused) but not tested. |
 | Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. The equivalence tool could not prove it without that invariant, and both waivers are used. |
 | Bead migration and its build option | Not built. Beads stay at their initial positions. |
-| Ten retirement and router window tests of the top-level testbench | Their epoch phase order does not know the join phase (10) that the region loop now runs between class and cut. With the join phase added to that order in a trial copy of the testbench, all ten pass. |
 | Injection between back-to-back epochs | When a further retire request waits as an epoch resumes, the next epoch starts in the following cycle, so each ingress is open for about two cycles between them. A run of requests arriving one by one keeps injection closed for about 1,000 cycles each on the default mesh. |
 | A tile stuck in the middle of a packet, or not accepting ejected packets | Holds the drain forever, as specified. The epoch register sets `TIMEOUT` after its bound and `DRAIN` names the lowest busy tile, but the epoch cannot be abandoned short of reset. |
 | Coverage, formal proofs, place and route | Not run in this release. |
