@@ -33,10 +33,13 @@ A rectangle that touches the north and the south edge but neither the west
 nor the east edge cuts the mesh in two, and so does one that touches the west
 and the east edge but neither the north nor the south edge. The side with
 fewer tiles, disabled ones included (so fewer columns or rows), is then
-disabled (the east or the north side on a tie),
-those tiles are reported as sacrificed, and the rules run again. This repeats
-until no rectangle cuts the mesh, so every pair of enabled tiles stays
-connected.
+disabled (the east or the north side on a tie), those tiles are reported as
+sacrificed, and the rules run again. This repeats until no rectangle cuts the
+mesh, so every pair of enabled tiles stays connected. A cut is decided on the
+rectangle that the rules leave, never on a part of it, and a node that the
+rules disable after a cut is absorbed. The routers decide every cutting
+rectangle at once, in a cut phase that follows each formation phase, and one
+repeat is always enough (microarchitecture document, Region phases).
 
 An FB-4 (a region on the west edge, see Region types) is then joined with the
 regions around it when they lie on both sides of it. Its north runs are the
@@ -244,6 +247,15 @@ never moved to a node where the masks leave its turns forbidden.
    * - FB-5
      - column ``e``
      - cw at ``y_hi`` or below, ccw at m or above
+
+Each router holds the limits as stops of the bead on its own node
+(``bead_limit_t``). A pin stops the bead both ways on the side node, and a
+bound stops it, in the direction of the bound, on the node where it reaches
+the bound: M and the top node of the FB-5 east side for the cw bead going up,
+m for the ccw bead going down. Because each bead starts at the end of its
+segment that lies inside its limits, it never passes a stop. A segment with
+two limits on one bead holds both stops, and the nearer one to the bead's
+starting end is the one that acts.
 
 Bead migration
 ~~~~~~~~~~~~~~
