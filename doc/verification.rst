@@ -167,7 +167,10 @@ Beads and deadlock freedom
 Each test below runs with migration built (``BEAD_MIGRATION=1``, the default),
 and the tests whose names end in ``_static`` repeat one with
 ``BEAD_MIGRATION=0``, where the bead monitor also checks that no bead leaves
-its initial node.
+its initial node. With migration built, each traffic test fails unless its
+traffic moved a bead (in ``bead_held_turn`` and ``bead_finding2`` the cw bead
+of column 2), and the log gives the number of hops that only the moved beads
+made legal.
 
 .. list-table::
    :header-rows: 1

@@ -62,6 +62,7 @@ module tb_bead_monitor
   int unsigned     cw_moves;
   int unsigned     ccw_moves;
   int unsigned     transit_cycles;
+  int unsigned     column_moves      [           COLS] [    BEADS];
   int unsigned     lock_cycles       [          TILES] [NUM_TURNS];
 
   // Bead limits of the model, one word per node: cw low and high rows, ccw low and high rows
@@ -342,6 +343,7 @@ module tb_bead_monitor
       end
       if (bead == CW) cw_moves++;
       else ccw_moves++;
+      column_moves[x][bead]++;
       if (cw_moves + ccw_moves <= PRINT_LIMIT) begin
         $display("cycle %0d: %s bead of column %0d moved from row %0d to row %0d", env.cycle,
                  bead_name(bead), x, settled_row[key][bead], view.row);

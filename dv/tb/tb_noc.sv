@@ -1051,6 +1051,11 @@ module tb_noc
              u_bead_monitor.cw_moves, u_bead_monitor.ccw_moves);
   endtask
 
+  // Require that the traffic moved a bead when migration is built
+  function automatic void expect_moves(string what, int unsigned moves);
+    if (BEAD_MIGRATION && moves == 0) env.fail($sformatf("no %s moved under the traffic", what));
+  endfunction
+
   // Send every enabled tile to its transpose in rounds, which asks for ES below the diagonal
   task automatic test_bead_transpose();
     int unsigned rounds = 40;
@@ -1066,6 +1071,7 @@ module tb_noc
       end
     end
     drain_counted("transpose", sent);
+    expect_moves("bead", u_bead_monitor.cw_moves + u_bead_monitor.ccw_moves);
   endtask
 
   // Send a share of the traffic to one tile and the rest uniformly
@@ -1097,6 +1103,7 @@ module tb_noc
       void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
     end
     drain_counted("hotspot", count);
+    expect_moves("bead", u_bead_monitor.cw_moves + u_bead_monitor.ccw_moves);
   endtask
 
   // Send only to destinations that need a restricted turn, around any fault regions
@@ -1117,6 +1124,7 @@ module tb_noc
       sent++;
     end
     drain_counted("turning traffic", sent);
+    expect_moves("bead", u_bead_monitor.cw_moves + u_bead_monitor.ccw_moves);
   endtask
 
   // Hold SW at (2,0) with slow 16-flit worms, then ask for ES at (2,1) with eastbound traffic, so
@@ -1159,6 +1167,7 @@ module tb_noc
       sent += 4;
     end
     drain_counted("SW held at (2,0) under ES demand at (2,1)", sent);
+    expect_moves("cw bead of column 2", u_bead_monitor.column_moves[2][0]);
 
     // Show that the worms held the turn the cw bead would give up
     held = u_bead_monitor.lock_cycles[corner][TURN_SW];
@@ -1196,6 +1205,7 @@ module tb_noc
     fork
       begin
         drain_counted("finding 2 replay", sent);
+        expect_moves("cw bead of column 2", u_bead_monitor.column_moves[2][0]);
         done = 1'b1;
       end
       while (!done) begin
