@@ -220,14 +220,14 @@ made legal.
      - Fuse at (0,0) and retire request at (1,1), which disable every tile:
        boot ends, the retired tile is acknowledged, every packet is refused
        with ``ERR_SRC_DISABLED`` and no flit enters a link
-   * - ``shadow_flows``, ``shadow_flows_static``, ``shadow_pairs``
+   * - ``shadow_flows``, ``shadow_flows_static``
      - 6x10 at 64 bits
      - An FB-4 with an FB-8 below and an FB-5 above, which formation joins
        with one side (``shadow-join``): one flow for each stretch of the ring
        of waits that the mesh had before the join, among the tiles that stay
        enabled, started together and repeated 120 times at 16, 8 and 4
-       flits, and every pair at lengths 1, 4 and 16, under the stall limit
-       and the cycle watchdog
+       flits, under the stall limit and the cycle watchdog.
+       ``region_shadow_join`` runs every pair of the same mesh.
    * - ``shadow16_flows``, ``shadow16_pairs``
      - 16x16 at 64 bits
      - The same shape from the seeded 16x16 run (pattern 19 of
