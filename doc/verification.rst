@@ -231,8 +231,8 @@ made legal.
    * - ``shadow16_flows``, ``shadow16_pairs``
      - 16x16 at 64 bits
      - The same shape from the seeded 16x16 run (pattern 19 of
-       ``pattern-16x16-25``): its flows, and from every source to one destination
-       in 16 at two flits, one column and one row apart
+       ``pattern-16x16-25``): its flows 40 times, and from every source to one
+       destination in 16 at two flits, one column and one row apart
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
