@@ -59,40 +59,51 @@ FEED_BOTH = 3
 
 
 class Pattern:
-    """A boot fault pattern, and optionally tiles retired in a second formation.
+    """Fault pattern of one epoch.
 
-    With later retirements, formation and region_map describe the second
-    formation, which grows the disabled set of the first.
+    An epoch after the boot grows the disabled set of the one before it
+    (previous). later names the tiles that this epoch retires at run time,
+    for a table that boots with the earlier faults only and retires these in
+    a second formation.
     """
 
-    def __init__(self, name, mesh, feeds, expect=None, later=()):
+    def __init__(self, name, mesh, feeds, expect=None, previous=None, previous_sacrificed=None):
         self.name = name
         self.mesh = mesh
         self.feeds = dict(feeds)
+        self.inputs = dict(feeds)
+        self.later = frozenset()
         self.expect = expect
-        self.later = frozenset(later)
-        self.boot = br.form(mesh, self.feeds)
-        self.formation = self.boot
-        if self.later:
-            self.formation = br.form(mesh, self.later, self.boot.disabled)
+        if previous is None:
+            self.formation = br.form(mesh, self.feeds)
+        else:
+            self.formation = br.retire(previous, set(self.feeds) - previous.faulty)
         self.region_map = br.RegionMap(self.formation)
+        self.sacrificed = self.formation.sacrificed | (previous_sacrificed or frozenset())
 
-    def retired(self, node):
-        return bool(self.feeds.get(node, 0) & FEED_RETIRE) or node in self.later
+    def retire(self, retirements, name):
+        """Pattern of the next epoch, with retire_req_i raised on the retired tiles."""
+        feeds = dict(self.feeds)
+        for node in retirements:
+            feeds[node] = feeds.get(node, 0) | FEED_RETIRE
+        return Pattern(name, self.mesh, feeds, previous=self.formation, previous_sacrificed=self.sacrificed)
 
-    def sacrificed(self, node):
-        return node in self.boot.sacrificed or (bool(self.later) and node in self.formation.sacrificed)
+    def retire_later(self, retirements, name):
+        """The next epoch as one table: boot inputs of this pattern, retire_i on the retired tiles."""
+        pattern = self.retire(retirements, name)
+        pattern.inputs = dict(self.inputs)
+        pattern.later = frozenset(retirements)
+        return pattern
 
     def describe(self):
         mesh = self.mesh
         letters = {FEED_HARVEST: "h", FEED_RETIRE: "r", FEED_BOTH: "hr"}
-        faults = " ".join(f"{mesh.name(node)}{letters[feed]}" for node, feed in sorted(self.feeds.items()))
+        faults = " ".join(f"{mesh.name(node)}{letters[feed]}" for node, feed in sorted(self.inputs.items()))
         if self.later:
             faults += ", then retired " + " ".join(mesh.name(node) for node in sorted(self.later))
         formation = self.formation
-        sacrificed = sum(self.sacrificed(node) for node in mesh.nodes())
         return (f"{self.name}: faults {faults}, {len(formation.enabled)} enabled, "
-                f"{sacrificed} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
+                f"{len(self.sacrificed)} sacrificed, regions {', '.join(str(r) for r in formation.regions)}")
 
 
 def column_of(mesh, x):
@@ -284,14 +295,14 @@ def node_word(pattern, node):
     mesh = pattern.mesh
     formation = pattern.formation
     region_map = pattern.region_map
-    feed = pattern.feeds.get(node, 0)
+    feed = pattern.inputs.get(node, 0)
     word = feed << NODE_HARVEST
     word |= (node in pattern.later) << NODE_RETIRE_LATER
     enabled = node in formation.enabled
     word |= enabled << NODE_ENABLED
     word |= bool(feed & FEED_HARVEST) << NODE_HARVESTED
-    word |= pattern.retired(node) << NODE_RETIRED
-    word |= pattern.sacrificed(node) << NODE_SACRIFICED
+    word |= bool(pattern.feeds.get(node, 0) & FEED_RETIRE) << NODE_RETIRED
+    word |= (node in pattern.sacrificed) << NODE_SACRIFICED
     if enabled:
         beads = region_map.initial_beads()
         word |= beads.cw[node] << NODE_CW
@@ -340,7 +351,7 @@ def print_map(pattern):
             node = mesh.index(x, y)
             if node in formation.faulty:
                 cells.append("X")
-            elif node in formation.sacrificed:
+            elif node in pattern.sacrificed:
                 cells.append("s")
             elif node in formation.disabled:
                 cells.append("x")
@@ -361,7 +372,9 @@ def write_tables(cols, rows, out_dir):
     found = [(name, feeds, expect, ()) for name, feeds, expect in directed_patterns(mesh) + random_patterns(mesh)]
     found += [(name, feeds, None, later) for name, feeds, later in later_patterns(mesh)]
     for name, feeds, expect, later in found:
-        pattern = Pattern(name, mesh, feeds, expect, later)
+        pattern = Pattern(name, mesh, feeds, expect)
+        if later:
+            pattern = pattern.retire_later(later, name)
         print(f"gen_region_tables: {pattern.describe()}")
         print_map(pattern)
         if expect is not None:
@@ -380,7 +393,15 @@ def write_tables(cols, rows, out_dir):
             return 1
         patterns.append(pattern)
 
-    # Write the tables
+    write_files(mesh, patterns, out_dir, f"dv/model/gen_region_tables.py --cols {cols} --rows {rows}",
+                "boot fault patterns")
+    print(f"gen_region_tables: wrote {len(patterns)} patterns to {out_dir} in {time.monotonic() - started:.1f} s")
+    return 0
+
+
+def write_files(mesh, patterns, out_dir, command, kind):
+    """Write the region tables of patterns, in order, to out_dir."""
+    cols, rows = mesh.cols, mesh.rows
     os.makedirs(out_dir, exist_ok=True)
     node_lines = []
     record_lines = []
@@ -410,7 +431,7 @@ def write_tables(cols, rows, out_dir):
             handle.writelines(lines)
     with open(os.path.join(out_dir, "regions.txt"), "w", encoding="ascii") as handle:
         handle.write(
-            f"Expected fault regions of {len(patterns)} boot fault patterns on a {cols}x{rows} mesh.\n"
+            f"Expected fault regions of {len(patterns)} {kind} on a {cols}x{rows} mesh.\n"
             f"summary.hex: pattern count, COLS, ROWS, records per node.\n"
             f"names.hex: one {NAME_CHARS}-character ASCII name per pattern, right-aligned.\n"
             f"status.hex: one {NODE_DIGITS}-digit word per pattern and node, line pattern*TILES + node:\n"
@@ -427,11 +448,81 @@ def write_tables(cols, rows, out_dir):
             f"  and beads after it, formed from the disabled set that the boot faults leave.\n"
             f"bounds.txt: per pattern its name, enabled tiles, bisection bound and channel load bound\n"
             f"  in flits per enabled tile per cycle (the last -1 except for the harvest patterns).\n"
-            f"Generated by dv/model/gen_region_tables.py --cols {cols} --rows {rows}.\n"
+            f"Generated by {command}.\n"
         )
         for pattern in patterns:
             handle.write(pattern.describe() + "\n")
-    print(f"gen_region_tables: wrote {len(patterns)} patterns to {out_dir} in {time.monotonic() - started:.1f} s")
+
+
+def parse_tiles(mesh, text):
+    """Tiles of a list written 'x,y x,y' or 'x,y;x,y'."""
+    tiles = set()
+    for item in text.replace(";", " ").split():
+        try:
+            x, y = (int(value) for value in item.split(","))
+        except ValueError:
+            raise ValueError(f"cannot read tile '{item}', write x,y x,y...") from None
+        if not (0 <= x < mesh.cols and 0 <= y < mesh.rows):
+            raise ValueError(f"tile ({x},{y}) outside the {mesh.cols}x{mesh.rows} mesh")
+        tiles.add(mesh.index(x, y))
+    if not tiles:
+        raise ValueError("empty tile list")
+    return tiles
+
+
+def epoch_patterns(mesh, boot_name, boot_feeds, retirements):
+    """Boot pattern and one pattern per epoch of retirements, each grown from the one before."""
+    patterns = [Pattern(f"{boot_name} epoch 0", mesh, boot_feeds)]
+    for index, retired in enumerate(retirements, 1):
+        patterns.append(patterns[-1].retire(retired, f"{boot_name} epoch {index}"))
+    return patterns
+
+
+def write_epochs(cols, rows, out_dir, boot, retire_lists):
+    """Region tables of every epoch in out_dir, and the top-level tables of epoch K in out_dir/epochK."""
+    import gen_tables
+
+    mesh = bm.Mesh(cols, rows)
+    started = time.monotonic()
+    if "," in boot:
+        boot_name = "faults"
+        boot_feeds = {node: FEED_HARVEST for node in parse_tiles(mesh, boot)}
+    else:
+        boot_name = boot
+        boot_feeds = pattern_feeds(mesh, boot)
+    retirements = [parse_tiles(mesh, text) for text in retire_lists]
+    patterns = epoch_patterns(mesh, boot_name, boot_feeds, retirements)
+    option = " ".join(f"--retire '{text}'" for text in retire_lists)
+    command = f"dv/model/gen_region_tables.py --cols {cols} --rows {rows} --boot '{boot}' {option}"
+
+    # Report each epoch against a fresh formation of the same faults
+    for pattern in patterns:
+        print(f"gen_region_tables: {pattern.describe()}")
+        print_map(pattern)
+        fresh = br.fresh(pattern.formation)
+        if fresh.disabled != pattern.formation.disabled:
+            gained = [mesh.name(node) for node in sorted(fresh.disabled - pattern.formation.disabled)]
+            kept = [mesh.name(node) for node in sorted(pattern.formation.disabled - fresh.disabled)]
+            print(f"gen_region_tables: {pattern.name} grows the earlier disabled set; a fresh formation "
+                  f"would disable {len(gained)} other tiles ({' '.join(gained)}) and enable {len(kept)} "
+                  f"({' '.join(kept)})")
+        most = max((len(found) for found in pattern.region_map.records.values()), default=0)
+        if most > REGION_RECORDS:
+            print(f"gen_region_tables: {pattern.name} needs {most} records at one node, "
+                  f"more than {REGION_RECORDS}", file=sys.stderr)
+            return 1
+
+    # Write the region tables of every epoch, then each epoch's top-level tables
+    write_files(mesh, patterns, out_dir, command, "epochs of one boot pattern")
+    for index, pattern in enumerate(patterns):
+        status = gen_tables.write_region_tables(cols, rows, os.path.join(out_dir, f"epoch{index}"),
+                                                pattern=pattern, command=command)
+        if status:
+            return status
+        stops = pattern.region_map.bead_stops()
+        with open(os.path.join(out_dir, f"epoch{index}", "limits.hex"), "w", encoding="ascii") as handle:
+            handle.writelines(f"{limit_word(stops, node):x}\n" for node in mesh.nodes())
+    print(f"gen_region_tables: wrote {len(patterns)} epochs to {out_dir} in {time.monotonic() - started:.1f} s")
     return 0
 
 
@@ -440,8 +531,15 @@ def main(argv=None):
     parser.add_argument("--cols", type=int, required=True)
     parser.add_argument("--rows", type=int, required=True)
     parser.add_argument("--out", required=True, help="output directory")
+    parser.add_argument("--boot", help="boot pattern name or fault list 'x,y x,y', followed by the epochs of --retire")
+    parser.add_argument("--retire", action="append", default=[], help="tiles retired in one epoch, 'x,y x,y'")
     args = parser.parse_args(argv)
+    if args.retire and args.boot is None:
+        print("gen_region_tables: --retire needs --boot", file=sys.stderr)
+        return 2
     try:
+        if args.boot is not None:
+            return write_epochs(args.cols, args.rows, args.out, args.boot, args.retire)
         return write_tables(args.cols, args.rows, args.out)
     except ValueError as error:
         print(f"gen_region_tables: {error}", file=sys.stderr)
