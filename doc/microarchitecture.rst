@@ -450,8 +450,8 @@ the north side row when the region has no more rows above it than below it,
 and the south-east corner along the south side row otherwise. In the next
 ``PHASE_CUT`` each chosen side node disables itself and floods away from the
 region to the end of its column segment. A node that was disabled before
-passes no flood on. Every FB-4 decides at once, where the reference model
-joins one region at a time.
+passes no flood on. Every FB-4 decides at once against the same disabled
+set, as the reference model does.
 
 Each join round either merges the joined region with the region whose ring
 ended a run, or takes it to the north or south edge, where it has no runs
