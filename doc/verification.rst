@@ -226,7 +226,10 @@ Beads and deadlock freedom
 Each test below runs with migration built (``BEAD_MIGRATION=1``, the default),
 and the tests whose names end in ``_static`` repeat one with
 ``BEAD_MIGRATION=0``, where the bead monitor also checks that no bead leaves
-its initial node.
+its initial node. With migration built, each traffic test fails unless its
+traffic moved a bead (in ``bead_held_turn`` and ``bead_finding2`` the cw bead
+of column 2), and the log gives the number of hops that only the moved beads
+made legal.
 
 .. list-table::
    :header-rows: 1
@@ -276,19 +279,19 @@ its initial node.
      - Fuse at (0,0) and retire request at (1,1), which disable every tile:
        boot ends, the retired tile is acknowledged, every packet is refused
        with ``ERR_SRC_DISABLED`` and no flit enters a link
-   * - ``shadow_flows``, ``shadow_flows_static``, ``shadow_pairs``
+   * - ``shadow_flows``, ``shadow_flows_static``
      - 6x10 at 64 bits
      - An FB-4 with an FB-8 below and an FB-5 above, which formation joins
        with one side (``shadow-join``): one flow for each stretch of the ring
        of waits that the mesh had before the join, among the tiles that stay
        enabled, started together and repeated 120 times at 16, 8 and 4
-       flits, and every pair at lengths 1, 4 and 16, under the stall limit
-       and the cycle watchdog
+       flits, under the stall limit and the cycle watchdog.
+       ``region_shadow_join`` runs every pair of the same mesh.
    * - ``shadow16_flows``, ``shadow16_pairs``
      - 16x16 at 64 bits
      - The same shape from the seeded 16x16 run (pattern 19 of
-       ``pattern-16x16-25``): its flows, and from every source to one destination
-       in 16 at two flits, one column and one row apart
+       ``pattern-16x16-25``): its flows 40 times, and from every source to one
+       destination in 16 at two flits, one column and one row apart
 
 A test that is known to fail is marked in ``dv/tests.txt`` with its reason.
 The runner reports it and does not count it as a failure, and the README lists
