@@ -4,9 +4,8 @@ Design review
 The architecture was reviewed before design work by readers who had only the
 requirements and the plan. Each finding below names the failing case, its
 severity, the fix that the design now carries (or the reason for none), and
-the test or run that covers it. A covering entry marked *open* names a test
-that does not exist yet because the feature it checks is not built in this
-release. The test names are those of ``dv/tests.txt``.
+the test or run that covers it. The test names are those of
+``dv/tests.txt``, and the proofs those of ``make formal``.
 
 First review
 ------------
@@ -47,7 +46,10 @@ First review
        empty-legal-set assertion runs in every test. ``bead_finding2``
        replays the traffic of this case, and ``bead_held_turn`` holds the
        SW turn of (2,0) under ES demand, both under the bead monitor.
-       *open*: the six-node column proof.
+       ``turn_ctl_column`` and ``turn_ctl_long`` check the acknowledge on a
+       six-node column, and the ``beads`` proof of ``make formal`` shows
+       that no commit happens while a granted head at the feeding neighbor
+       has not left.
    * - 3
      - Back-to-back 4-flit worms along a line. As first planned a head's
        credit came back a cycle late, giving 0.667 flits per cycle per link,
@@ -63,15 +65,19 @@ First review
      - high
      - Removed by the flow control of finding 3. Grants take no credit and
        each credit is spent once at ST.
-     - FIFO-overflow and credit-count assertions in every test. *open*:
-       credit conservation proof on one router.
+     - FIFO-overflow and credit-count assertions in every test, the
+       credit conservation checker bound into every simulation of
+       ``bk_noc``, and the unbounded ``credit_d2`` and ``credit_d4`` proofs
+       of ``make formal``.
    * - 5
      - Route plus allocation in one cycle counted at about 34 gate levels
        against about 25 that fit 2.08 ns at the slow corner.
      - high
      - The static route is computed at FIFO write and stored with the entry.
        RA only masks, selects and arbitrates.
-     - ``make synth`` on one router at default width.
+     - ``make synth-router`` on one router at default width: the clock is
+       met by the layout estimate, and the route and allocation path has
+       slack (README, Measured results).
    * - 6
      - Uniform random on 12x8 without faults has a bisection bound of 0.330
        flits per node per cycle. A cycle model reached about 0.15. The 0.30
@@ -79,8 +85,10 @@ First review
      - high
      - No change within the constraints closes the gap. Every measure the
        constraints allow is taken. The target stands and is measured.
-     - ``perf_saturation`` on the default build, figure in the README and a
-       known issue while the target is missed.
+     - ``perf_saturation``, a load sweep on the default build whose peak
+       accepted throughput is the figure, in the README and a known issue
+       while the target is missed. ``perf_saturation_static`` and
+       ``perf_saturation_depth16`` are reported beside it.
    * - 7
      - 10 % harvested tiles on 12x8: formation as written leaves a median of
        56 of 96 tiles enabled, and the ideal bound reaches 0.20 for only 57 %
@@ -192,3 +200,65 @@ Second review
      - A head that has not entered the network is held while the ingress is
        closed and checked against the node state in force when it reopens.
      - ``retire_err_stall``.
+
+Review of the later changes
+---------------------------
+
+The shadow join, the cut and join phases, bead migration with the new
+selection rule, and run-time retirement with the router windows changed the
+architecture after the reviews above. They were reviewed the same way, by a
+reader who had only the documents and the reference model, and who worked
+cases through them and ran the hardware order of the formation passes in the
+model on about 26,000 random patterns without a difference. The findings were
+in the stated bounds and in the documents, not in the behavior.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - 12x8, the network empties just after a drain poll passed a busy
+       router. The next poll still reports busy, so the second idle poll is
+       read up to four poll spacings (160 cycles) after the drain, where the
+       retirement budget allowed three (120).
+     - medium
+     - The budget row is four poll spacings, and the drain allowance 287
+       cycles.
+     - ``retire_load`` and ``retire_long`` measure the whole retirement
+       against the 3,000-cycle target.
+   * - L2
+     - A join that disables tiles reruns seven passes, whose bounds add to
+       1,908 cycles at 12x8, where the boot bound allowed 1,856 for a join
+       round.
+     - medium
+     - The join round term is ``6*COLS*ROWS + 35*(2*D + 4)``, which covers
+       every mesh size.
+     - The boot bound check of every ``tb_noc`` test, with one join round
+       allowed.
+   * - L3
+     - A router window access arriving in the cycle in which the root
+       starts the map phase waits through the whole map, although the
+       specification promised the short wait outside the map phase.
+     - low
+     - The specification states that case as part of the map-phase
+       exception.
+     - Not covered by a test.
+   * - L4
+     - The phase table described phase 5 (resume) as lasting while the
+       command crosses the tree, but the root shows it for one cycle only.
+     - low
+     - The phase table states the one cycle.
+     - Not covered by a test, because the testbench polls the epoch
+       register over APB and can miss a one-cycle phase.
+   * - L5
+     - Built without run-time retirement, the unit contract said that none
+       of the retirement logic is built, which would leave a tile that
+       requested at boot without its acknowledge.
+     - low
+     - The contract states that the acknowledge is built in both builds.
+     - ``retire_boot_static``.

@@ -386,7 +386,7 @@ repeat. A disabled tile refuses its own packets with
 from the end of boot. With ``D = (ROWS-1) + (COLS-1)`` and
 ``W = ceil(COLS*ROWS/32)`` the epoch register reads the run phase at most
 ``6*COLS*ROWS + 45*(2*D + 4) + W*(2*D + 3)`` cycles after ``rst_ni`` rises
-(2,493 cycles at the default size), plus ``6*COLS*ROWS + 32*(2*D + 4)`` for
+(2,493 cycles at the default size), plus ``6*COLS*ROWS + 35*(2*D + 4)`` for
 each join round that disables tiles, as soon as the root has sent the resume
 command. The bound allows two formation and cut pairs per round, each pass
 ending within four polls of ``2*D + 4`` cycles after its last change, and the
@@ -480,7 +480,7 @@ With ``D = (ROWS-1) + (COLS-1)`` the steps take at most the following
 cycles, apart from the drain, which depends on the traffic. The target is
 3,000 cycles from the rise of ``retire_req_i`` to the first beat that a tile
 can inject again, at 40 % offered load on the default mesh with nothing lost.
-The bounds leave 327 cycles of it to the drain, and none when a join round
+The bounds leave 287 cycles of it to the drain, and none when a join round
 disables tiles, so the target rests on the region phases ending well inside
 their bounds, as they do for a single retired tile.
 
@@ -498,13 +498,13 @@ their bounds, as they do for a single retired tile.
      - 20
    * - Drain of the packets in the network
      - traffic
-     - 327 left of the target
-   * - Two idle polls after the drain
-     - ``3*(2*D + 4)``
-     - 120
+     - 287 left of the target
+   * - Two idle polls after the drain, each within four poll spacings
+     - ``4*(2*D + 4)``
+     - 160
    * - Formation, cut, classification, join, extension and map
      - the boot bound of section Reset
-     - 2,493, and 1,856 more for each join round that disables tiles
+     - 2,493, and 1,976 more for each join round that disables tiles
    * - Resume wave to the far corner
      - ``D + 2``
      - 20
@@ -599,7 +599,8 @@ Epoch phases (``EPOCH[3:0]``):
    * - 4
      - Map (distribution of the disabled map)
    * - 5
-     - Resume (the resume command crosses the tree)
+     - Resume (one cycle, in which the root sends the resume command; the
+       register reads run while the command crosses the tree)
    * - 6
      - Run (injection open)
    * - 7
@@ -632,7 +633,8 @@ the router and its answer comes back up. An access has ``2*(x + y) + 3``
 wait states in the run phase, and at most ``2*(x + y) + 5`` in the other
 phases, except that an access made while the root distributes the disabled
 map (the map phase of boot or of an epoch) waits until the map phase has
-ended. Writes to a router window take all four bytes (``pstrb_i`` is
+ended. This includes an access that arrives in the cycle in which the root
+sends the command that starts the map phase. Writes to a router window take all four bytes (``pstrb_i`` is
 ignored there). A router coordinate
 outside the mesh, or an offset that the table below does not list, ends the
 access with ``pslverr_o``. A write to a read-only register completes without

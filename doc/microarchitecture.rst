@@ -378,7 +378,10 @@ bk_epoch
   when the pause command passes joins: ``retire_o`` rises and stays high
   until reset. ``retire_ack_o`` rises while the ingress is open for a tile
   that is retired, or that requests and is disabled. Without
-  ``RUNTIME_RETIRE`` none of this is built and ``retire_o`` is low.
+  ``RUNTIME_RETIRE`` the request path up the tree, the join of a request and
+  ``retire_o`` are not built and ``retire_o`` is low. The acknowledge is built
+  in both builds, so a tile that requested at the end of reset sees
+  ``retire_ack_o`` rise at the end of boot.
   Assertions: the ingress is open only in the run phase, ``retire_ack_o``
   never falls, an acknowledged tile is disabled, a drained node reports
   every credit home, and the phase commands come in epoch order.

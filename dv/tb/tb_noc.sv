@@ -17,7 +17,7 @@ module tb_noc
   localparam int unsigned TREE_DEPTH = (ROWS - 1) + (COLS - 1);
   localparam int unsigned MAP_WORDS = (TILES + 31) / 32;
   // Boot bound with one join round, which no pattern of the tests exceeds
-  localparam longint unsigned BOOT_LIMIT = 12 * TILES + 77 * (2 * TREE_DEPTH + 4)
+  localparam longint unsigned BOOT_LIMIT = 12 * TILES + 80 * (2 * TREE_DEPTH + 4)
                                          + MAP_WORDS * (2 * TREE_DEPTH + 3);
   localparam int unsigned CLOCK_HALF = 5;
 
