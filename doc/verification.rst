@@ -67,6 +67,13 @@ enabled nodes every cycle against the bead rules of ``routing.rst``:
   the west output, EN the west input on the north output, NW the south input
   on the west output).
 
+The monitor pauses in the region phases of a retirement epoch, from the
+first router that enters formation until the first router runs again. The
+network is empty then, and the beads are placed again by a wave that crosses
+the tree, so the segments and bead positions disagree for a while. It starts
+again from the new initial positions, and after the first epoch it no longer
+checks the limits, because ``limits.hex`` holds those of the boot pattern.
+
 With migration built, the grant-legality monitor checks each output against
 the model's static candidates and the permissions that the node holds when
 the head leaves its FIFO, because the legal sets at the initial beads no

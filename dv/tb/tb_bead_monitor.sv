@@ -13,6 +13,7 @@ module tb_bead_monitor
   input logic                                            clk_i,
   input logic                                            rst_ni,
   input logic                                            check_i,
+  input logic                                            limits_i,
   input logic [TILES-1:0]                                alive_i,
   input logic [TILES-1:0][ NUM_TURNS-1:0]                perm_i,
   input logic [TILES-1:0][BEAD_POS_W-1:0]                cw_i,
@@ -295,7 +296,7 @@ module tb_bead_monitor
                ));
       end
 
-      check_limit(x, bead, view.row, view.here);
+      if (limits_i) check_limit(x, bead, view.row, view.here);
 
       // Allow a short transit between the old and the new node
       if (!view.here) begin
@@ -367,7 +368,7 @@ module tb_bead_monitor
 
   // Walk every column segment of enabled nodes each cycle
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+    if (!rst_ni || !check_i) begin
       armed = 1'b0;
     end else if (check_i && !limits_loaded) begin
       if (!armed) env.fail("bead monitor: no bead limits (limits.hex beside +LEGAL)");

@@ -130,12 +130,15 @@ module tb_noc
   );
 
   // Tap every turn controller and allocator for the bead monitor
-  wire  [TILES-1:0]                                       alive_tap;
-  wire  [TILES-1:0][        NUM_TURNS-1:0]                perm_tap;
-  wire  [TILES-1:0][$bits(bead_pos_e)-1:0]                cw_tap;
-  wire  [TILES-1:0][$bits(bead_pos_e)-1:0]                ccw_tap;
-  wire  [TILES-1:0][        NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
-  logic                                                   bead_check;
+  wire  [TILES-1:0]                                          alive_tap;
+  wire  [TILES-1:0][           NUM_TURNS-1:0]                perm_tap;
+  wire  [TILES-1:0][   $bits(bead_pos_e)-1:0]                cw_tap;
+  wire  [TILES-1:0][   $bits(bead_pos_e)-1:0]                ccw_tap;
+  wire  [TILES-1:0][           NUM_PORTS-1:0][NUM_PORTS-1:0] lock_tap;
+  logic                                                      bead_check;
+  wire  [TILES-1:0][$bits(epoch_phase_e)-1:0]                phase_tap;
+  logic                                                      region_phases;
+  logic                                                      epoch_seen;
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_bead_tap
     assign alive_tap[tile] = dut.side_out[tile][NORTH].alive;
@@ -143,6 +146,29 @@ module tb_noc
     assign cw_tap[tile]    = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.cw_o;
     assign ccw_tap[tile]   = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_turn_ctl.ccw_o;
     assign lock_tap[tile]  = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_alloc.lock_o;
+    assign phase_tap[tile] = dut.g_row[tile/COLS].g_col[tile%COLS].u_router.u_epoch.phase_o;
+  end
+
+  // Find the region phases of an epoch, in which the network is empty and the
+  // beads are placed again. A router shows the map phase until the resume
+  // command passes it, and every router has placed its beads before the first
+  // one runs again.
+  always_comb begin
+    logic any_region;
+    logic any_map;
+    logic any_run;
+    any_region = 1'b0;
+    any_map    = 1'b0;
+    any_run    = 1'b0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (epoch_phase_e'(phase_tap[tile]) inside {PHASE_FORM, PHASE_CUT, PHASE_CLASS, PHASE_JOIN,
+                                                   PHASE_EXTEND}) begin
+        any_region = 1'b1;
+      end
+      if (epoch_phase_e'(phase_tap[tile]) == PHASE_MAP) any_map = 1'b1;
+      if (epoch_phase_e'(phase_tap[tile]) == PHASE_RUN) any_run = 1'b1;
+    end
+    region_phases = any_region || (any_map && !any_run);
   end
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_tile
@@ -201,10 +227,17 @@ module tb_noc
     .perm_i     (perm_tap)
   );
 
-  // Arm the bead monitor once the first ingress opens, when every bead is loaded
+  // Arm the bead monitor once the first ingress opens, when every bead is
+  // loaded, and again after the region phases of each epoch
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bead_check <= 1'b0;
-    else if (inj_tready != '0) bead_check <= 1'b1;
+    if (!rst_n) begin
+      bead_check <= 1'b0;
+      epoch_seen <= 1'b0;
+    end else begin
+      if (bead_check && region_phases) epoch_seen <= 1'b1;
+      if (region_phases) bead_check <= 1'b0;
+      else if (inj_tready != '0) bead_check <= 1'b1;
+    end
   end
 
   tb_bead_monitor #(
@@ -212,14 +245,15 @@ module tb_noc
     .ROWS          (ROWS),
     .BEAD_MIGRATION(BEAD_MIGRATION)
   ) u_bead_monitor (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .check_i(bead_check),
-    .alive_i(alive_tap),
-    .perm_i (perm_tap),
-    .cw_i   (cw_tap),
-    .ccw_i  (ccw_tap),
-    .lock_i (lock_tap)
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .check_i (bead_check),
+    .limits_i(!epoch_seen),
+    .alive_i (alive_tap),
+    .perm_i  (perm_tap),
+    .cw_i    (cw_tap),
+    .ccw_i   (ccw_tap),
+    .lock_i  (lock_tap)
   );
 
   // Check outputs during reset and unrequested acknowledges
