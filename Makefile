@@ -30,8 +30,12 @@ include tools/tools.mk
 
 all: ci
 
-# The checks that every change must pass
-ci: lint test elab
+# The checks that every change must pass. Lint, synthesis lint and the
+# simulations run side by side; the mutants follow, because their time limits
+# come from runs of their tests.
+ci:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=line lint elab test-model test-regs test-sim
+	@$(MAKE) --no-print-directory mutants
 
 lint: lint-format lint-verilator lint-slang
 
