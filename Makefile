@@ -34,7 +34,7 @@ all: ci
 # simulations run side by side; the mutants follow, because their time limits
 # come from runs of their tests.
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=line lint elab test-model test-regs test-sim
+	@$(MAKE) --no-print-directory -j$(JOBS) lint elab test-model test-regs test-sim
 	@$(MAKE) --no-print-directory mutants
 
 lint: lint-format lint-verilator lint-slang
