@@ -156,9 +156,21 @@ seed is derived from its name, so no seed is stored.
      - 4x4
      - Reset during an epoch with the request held, and a head behind a full
        error channel while its destination retires (S4)
-   * - ``retire_off``
+   * - ``retire_off``, ``retire_static``
      - 4x4, ``RUNTIME_RETIRE`` 0
      - A late request changes nothing and is not acknowledged
+   * - ``retire_boot_static``
+     - 4x4, ``RUNTIME_RETIRE`` 0
+     - A tile held out by ``retire_req_i`` through reset is disabled and
+       acknowledged at the end of boot
+   * - ``all_pairs_static_beads``, ``uniform_static_beads``,
+       ``region_fb5_static_beads``, ``finding1_cw_static_beads``
+     - 4x4 to 8x8, ``BEAD_MIGRATION`` 0
+     - The same checks as the tests they repeat, with the beads fixed
+   * - ``region_shadow_join``, ``region_shadow_5x5``, ``ripple_random``
+     - 6x10, 5x5, 16x16 at 64 bits
+     - All pairs on the shadow-join patterns, and random traffic on a 16x16
+       mesh whose boxes grow late, under the grant monitor
    * - ``apb_windows``, ``apb_epoch_access``, ``apb_counters``
      - 5x5, 4x4
      - Every router register against the model after boot and after a
@@ -179,11 +191,21 @@ seed is derived from its name, so no seed is stored.
        pops and heads behind tails: work conservation, and the grant bounds
        of the ordering table counted in the testbench. Every mesh input must
        reach the bound of four and the local input must wait past its yield.
-   * - ``region_4x4``, ``region_5x5``, ``region_12x8``
+   * - ``turn_ctl_column``, ``turn_ctl_long``
+     - unit
+     - A column of six ``bk_turn_ctl`` with the feeding neighbors modelled:
+       random demand, candidates, locks, limits, segment breaks and
+       re-initialization, checked every cycle against a reference of the
+       bead rules written in the testbench
+   * - ``region_4x4``, ``region_5x5``, ``region_12x8``, ``region_16x16``,
+       ``region_6x10``, ``region_join_5`` to ``region_join_10``,
+       ``region_ripple_column``, ``region_ripple_row``
      - unit
      - A grid of ``bk_region`` driven through the phases like the root, on
-       hand-worked and seeded fault patterns: status, records and initial
-       beads against the model
+       hand-worked and seeded fault patterns, second formations after
+       retirements, shadow joins and boxes that grow late: status, records,
+       masks, bead limits and initial beads against the model, and the
+       number of passes
    * - ``route_fb1`` to ``route_fb9``, ``route_review_s1``,
        ``route_finding1``, ``route_harvest_1``, ``route_harvest_7``
      - unit
@@ -388,8 +410,11 @@ throughput bound beside the measured figure.
 Not yet covered
 ---------------
 
-The bead monitor checks the bead limits against the model but not the
-``limit_o`` words of the region unit themselves. Delivery proofs with longer
-packets or other traffic, and line and branch coverage, are not yet run. The
-review table in ``design_review.rst`` marks each finding whose test waits for
-one of these.
+Line and branch coverage are not run. The formal proofs of region
+formation cover one and two harvested tiles on 4x4, so neither the partition
+rule nor the shadow join is proven, and the delivery proof covers one packet
+of up to four flits on a 3x3 mesh without faults. After a retirement the
+grant-legality monitor is off and the bead monitor does not check the bead
+limits, because their tables are those of the boot pattern. The known ring
+of the shadow join was not reproduced in simulation with the join undone, so
+the shadow tests show delivery with the join, not the hang without it.
