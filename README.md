@@ -181,5 +181,9 @@ table, and 1 survives (below).
 | Router window accesses during the map phase | They wait through the whole map phase, and APB has no time-out. |
 | Mutant M25 survives | It changes the reset value of the root's map step counter, which is never observed, because every phase change clears the counter. The argument is written in `dv/mutants/mutants.tsv`. Both waivers are used by other rows. |
 | Checks after a retirement | The grant-legality monitor is off from a retire request on, because its legal sets are those of the boot pattern, and the bead monitor no longer checks the bead limits after the first epoch. Routing after an epoch is checked by worm framing, the disabled-tile check on links and delivery. |
+| Forced ports toward a fencing node | A head granted on a forced detour port toward a node that is fencing a turn is not held back by the fence. The detour table implies that the turn it needs there is closed or forced itself, which is argued, not proven. |
+| Deadlock tests show delivery, not the hang | With the shadow join undone, flows built from the model's ring ran 200 rounds without a hang, so the shadow tests could not have shown the deadlock that the model finds. |
+| Bead stops at a segment end | `doc/routing.rst` and the design set both stops for a pin at a segment end, while the model leaves that pin out. The tests accept either value for a stop toward the node's own segment end. |
+| LBDR bits from a disabled neighbor | The specification does not say what the `TURN` register shows for them. The design shows 1, the model 0, and the tests check only the bits of mesh-edge directions (0). |
 | `bk_region_ring.sv` | About 650 lines of logic before its assertions, past the split size of the house style. |
 | Line and branch coverage, place and route | Not run in this release. |
