@@ -98,8 +98,8 @@ formats the SystemVerilog in place.
 exhaustive option) and 4 exhaustive proofs, the register header check (126
 items), 144 simulation tests (135 pass, 9 throughput measurements are known
 issues) and the 30 mutants.
-`.ci/run` took 437 s on a clean clone with an empty home folder on an 8-core
-machine, closing with `ci: 293 passed, 0 failed`.
+`.ci/run` took 437 s and 426 s in two runs on a clean clone with an empty
+home folder on an 8-core machine, each closing with `ci: 293 passed, 0 failed`.
 
 Outside CI, `make formal` runs the SymbiYosys proofs of `dv/formal`
 (`dv/formal/README.rst`), `make model-sweep` checks thousands of seeded fault
