@@ -158,9 +158,9 @@ depths 2 and 4 and the allocator's grant bounds (unbounded), worm contiguity
 a six-node column (unbounded), region formation on a 4x4 mesh of region units
 with one and with up to two harvested tiles (90 and 106 cycles), and delivery
 of one packet on a 3x3 mesh without faults (25 cycles).
-Every proof passed in the last run (`dv/formal/README.rst`). The region
-proofs cover formation and the cut pass, not the join phase, which needs
-more faults than a 4x4 mesh with two harvested tiles has.
+Every proof passed in the last run (`dv/formal/README.rst`). No pattern of
+two harvested tiles on 4x4 cuts the mesh or forms a shadow, so the region
+proofs exercise neither the partition rule nor the join phase.
 
 The 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, 15
 in control logic, spread over all seven units) run in `make test`: 27 are
