@@ -4,11 +4,11 @@ Interface specification
 Bukavu-NoC connects ``COLS x ROWS`` tiles through a 2D mesh of five-port
 wormhole routers without virtual channels. Each tile injects packets through an
 AXI4-Stream slave port and receives packets through an AXI4-Stream master port.
-A packet is a worm of 1 to 16 flits of ``FLIT_W`` bits. Its first flit (the
-head) carries the header in its low 32 bits. The network delivers every
-accepted packet exactly once, with its flits in order and never interleaved
-with another packet on one port. Packets may overtake each other, also between
-one source and one destination, because routing is adaptive.
+A packet is a worm of 1 to ``MAX_LEN`` flits of ``FLIT_W`` bits. Its first
+flit (the head) carries the header in its low 32 bits. The network delivers
+every accepted packet exactly once, with its flits in order and never
+interleaved with another packet on one port. Packets may overtake each other,
+also between one source and one destination, because routing is adaptive.
 
 This document states what you see at the ports of ``bk_noc`` and of one
 ``bk_router``. It is the reference for the testbench and the reference model.
@@ -39,6 +39,10 @@ Parameters
      - 2 to 16
      - 4
      - Input FIFO entries per router port
+   * - ``MAX_LEN``
+     - 16 to 31
+     - 16
+     - Longest packet in flits, head included
    * - ``RUNTIME_RETIRE``
      - 0 or 1
      - 1
@@ -122,6 +126,15 @@ Ports of bk_noc
      - out
      - per tile
      - Retirement acknowledge, level, low until reset once raised.
+   * - ``tile_status_o``
+     - out
+     - per tile x 2
+     - ``tile_status_t``, both bits from registers. Bit 0 ``disabled``: the
+       tile is disabled in this mesh (harvested, retired, sacrificed or
+       absorbed), the state that the ``STATUS`` register of its router window
+       shows. Bit 1 ``paused``: the tile's ingress is closed by boot or by an
+       epoch. The cycles in which they change are given in sections Reset and
+       Retirement.
    * - ``paddr_i``
      - in
      - 20
@@ -169,7 +182,7 @@ unchanged.
      - Traffic class, carried unchanged
    * - 24:20
      - ``len``
-     - Packet length in flits, head included, 1 to 16
+     - Packet length in flits, head included, 1 to ``MAX_LEN``
    * - 31:25
      - ``reserved``
      - Carried unchanged
@@ -193,7 +206,7 @@ the following order and refuses the packet with the first code that applies.
      - Code
    * - The source tile is disabled
      - ``ERR_SRC_DISABLED`` (3)
-   * - ``len`` is 0 or above 16
+   * - ``len`` is 0 or above ``MAX_LEN``
      - ``ERR_LEN_INVALID`` (4)
    * - ``dst.x >= COLS`` or ``dst.y >= ROWS``
      - ``ERR_DST_OUTSIDE`` (1)
@@ -214,9 +227,9 @@ beat with ``tlast``, whichever comes first.
   through the beat with ``tlast``, are accepted and dropped. One error
   response with ``ERR_LEN_MISMATCH`` follows.
 
-So no worm in the network is longer than 16 flits. The header delivered at the
-destination keeps the ``len`` field as injected, so on a length mismatch it
-differs from the number of delivered flits.
+So no worm in the network is longer than ``MAX_LEN`` flits. The header
+delivered at the destination keeps the ``len`` field as injected, so on a
+length mismatch it differs from the number of delivered flits.
 
 A head whose beat has been accepted but which has not yet entered the network
 is held while the ingress is closed, and it is checked against the node state
@@ -267,7 +280,7 @@ bits 34:32 are the code.
      - The injecting tile is disabled, packet dropped
    * - 4
      - ``ERR_LEN_INVALID``
-     - ``len`` is 0 or above 16, packet dropped
+     - ``len`` is 0 or above ``MAX_LEN``, packet dropped
    * - 5
      - ``ERR_LEN_MISMATCH``
      - ``tlast`` disagreed with ``len``, packet delivered as described above
@@ -383,8 +396,14 @@ before it, must not be offered again after it.
      - Low until a packet is refused
    * - ``retire_ack_o``
      - Low
-     - Rises with the tile's ``inj_tready_o`` at the end of boot for a tile
-       whose ``retire_req_i`` was high at the end of reset
+     - Rises one cycle before the tile's ``inj_tready_o`` at the end of boot
+       for a tile whose ``retire_req_i`` was high at the end of reset
+   * - ``tile_status_o``
+     - ``paused`` high, ``disabled`` low until the fault set is sampled
+     - ``disabled`` is high from the fourth rising edge of ``clk_i`` after
+       ``rst_ni`` rises for a tile whose ``harvest_i`` or ``retire_req_i`` is
+       high at the end of reset. ``paused`` falls in the cycle in which
+       ``inj_tready_o`` rises at the end of boot.
    * - ``pready_o``, ``prdata_o``, ``pslverr_o``
      - Low
      - An access started in the first cycle after ``rst_ni`` rises is
@@ -421,6 +440,16 @@ then travels one router a cycle, so a tile's boot ends, its ingress opens and
 its ``retire_ack_o`` rises (if it was requested) within ``D + 2`` cycles after
 the epoch register first reads the run phase. No beat is accepted while the
 epoch register reads the boot phase.
+
+A command that the root sends as it enters a phase in cycle ``E``, the first
+cycle in which the epoch register holds that phase, reaches the router of tile
+``(x, y)`` in cycle ``E + x + y``, and the router takes the phase in the next
+cycle. The resume command leaves in the first cycle of the run phase. With
+``E`` that cycle at the end of boot, ``retire_ack_o`` of a tile that requested
+at reset rises in cycle ``E + x + y + 1``, and ``paused`` of ``tile_status_o``
+falls and ``inj_tready_o`` rises in cycle ``E + x + y + 2``. The ``disabled``
+bit of a tile that formation disables rises in a form or cut phase, one cycle
+after the ``STATUS`` register of its router window shows the tile disabled.
 
 Retirement
 ----------
@@ -496,6 +525,38 @@ did not request it.
 Packets that the ingress accepts are never lost by an epoch. Packets
 offered while the ingress is closed wait on the stream (``inj_tready_o``
 low).
+
+``tile_status_o`` follows the epoch at each tile ``(x, y)`` in the cycles of
+the table below, where ``P``, ``F`` and ``R`` are the first cycles in which
+the epoch register holds the pause phase, the first form phase of the epoch
+and the run phase that ends it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``paused`` rises
+     - ``P + x + y + 2``. The ingress can take the head of a new packet up to
+       the cycle before. While ``paused`` is high, ``inj_tready_o`` is high
+       only for the remaining beats of a packet whose head it took earlier.
+   * - ``disabled`` rises for a tile that joins the epoch
+     - ``F + x + y + 3``
+   * - ``disabled`` rises for a tile that formation disables
+     - As at boot (section Reset)
+   * - ``retire_ack_o`` rises for a joined tile
+     - ``R + x + y + 1``
+   * - ``paused`` falls
+     - ``R + x + y + 2``. ``inj_tready_o`` is high in this cycle, unless the
+       ingress still holds a head that has not entered the network together
+       with the beat after it, in which case it rises later.
+
+``disabled`` changes only while ``paused`` is high and falls only in reset.
+While ``paused`` is low, ``disabled`` is exactly the state by which the
+ingress refuses the tile's own packets with ``ERR_SRC_DISABLED``. Between two
+back-to-back epochs ``paused`` is low for one cycle. A tile that is already
+disabled, whose request starts no epoch, sees ``retire_ack_o`` rise while
+``paused`` is low, or in cycle ``R + x + y + 1`` of an epoch under way.
 
 An epoch can only finish its drain when every enabled tile, the retiring
 tiles included, keeps to the following rules from the rise of any
@@ -599,7 +660,7 @@ Global window:
      - ``BUILD1``
      - RO
      - build
-     - [9:0] ``FLIT_W``, [20:16] ``MAX_LEN`` (16), [27:24] ``RECORDS``
+     - [9:0] ``FLIT_W``, [20:16] ``MAX_LEN``, [27:24] ``RECORDS``
        (region records per node)
    * - 0x00C
      - ``EPOCH``

@@ -52,9 +52,9 @@ Every packet carries a unique id in bits 63:32 of its head flit, and every
 other 32-bit word is a function of the id, the beat and the word, so a beat
 can be checked wherever it turns up. The source field is sent as random bits.
 The scoreboard predicts each packet when its first beat is taken. A packet
-from a disabled tile, with a length of 0 or above 16, or for a destination
-outside the mesh or disabled, is expected back as one error response with the
-first code that applies, in packet order per tile. The disabled tiles are
+from a disabled tile, with a length of 0 or above ``MAX_LEN``, or for a
+destination outside the mesh or disabled, is expected back as one error
+response with the first code that applies, in packet order per tile. The disabled tiles are
 those of the fault pattern as the model forms it, absorbed and sacrificed
 tiles included. Any other packet is expected exactly once at its destination,
 with the real source in the source field, ``min(len, beats)`` flits, an intact
@@ -247,6 +247,57 @@ the flow and ``region_random`` tests, so a deadlock fails early.
      - 4x4, ``RUNTIME_RETIRE`` 0
      - A tile held out by ``retire_req_i`` through reset is disabled and
        acknowledged at the end of boot
+   * - ``long_worms``, ``long_cut``
+     - 8x8 at 128 bits, ``MAX_LEN`` 31
+     - 31-flit worms between the corners and from every tile to the tile
+       opposite it, gapless and then with gaps and backpressure, and packets
+       whose ``len`` of 31 is followed by 32, 40 or 93 beats, each cut after
+       beat 31, answered with ``ERR_LEN_MISMATCH`` and the further beats
+       dropped
+   * - ``uniform_len31``
+     - 4x4, ``MAX_LEN`` 31
+     - ``uniform_random`` with packets of 1 to 31 flits
+   * - ``len_limit_20``, ``len_limit_31``
+     - 4x4, ``MAX_LEN`` 20 and 31
+     - From every tile a packet of ``MAX_LEN`` flits delivered, one with a
+       beat less and one with a beat more cut, and lengths ``MAX_LEN + 1``
+       (with 1 and ``MAX_LEN + 1`` beats), 31 and 0 refused with
+       ``ERR_LEN_INVALID``, only 0 at 31
+   * - ``refusals_len20``, ``apb_global_len31``
+     - 4x4, ``MAX_LEN`` 20 and 31
+     - ``refusals`` with the lengths above 20, and ``BUILD1`` reading
+       ``MAX_LEN`` 31 (``apb_global`` reads 16)
+   * - ``status_boot``, ``status_static``
+     - 4x4, ``RUNTIME_RETIRE`` 1 and 0
+     - Boots without faults, with the fuse of (3,0), with the request of
+       (3,3) held through reset and again without faults: ``disabled`` from
+       the fourth edge after reset for the faulty tile alone,
+       ``retire_ack_o`` one cycle before ``paused`` falls, every router's
+       ``STATUS`` against ``disabled``, and both edges of both bits. The
+       status monitor runs in every ``tb_noc`` test. It checks the reset
+       values, that ``disabled`` never falls outside reset and changes only
+       while ``paused`` is high, in a form or cut phase or at the fourth edge
+       after reset, that ``paused`` rises and falls exactly one cycle after
+       the router enters the pause and run phases, which reach tile (x,y)
+       ``x + y`` cycles after tile (0,0), that no packet starts while
+       ``paused`` is high, that ``inj_tready`` rises with the fall of
+       ``paused`` at the end of boot, and that ``retire_ack_o`` rises only as
+       the router enters the run phase or while ``paused`` is low, and only
+       with ``disabled`` high. ``disabled`` is compared with the tiles that the
+       test expects disabled after boot and after every epoch.
+   * - ``status_pattern``
+     - 5x5, ``cut-column-west``
+     - The fuses of the pattern from the fourth edge, the tiles that
+       formation absorbs and sacrifices in form and cut phases, every
+       router's ``STATUS`` against ``disabled``, and traffic around the
+       regions
+   * - ``status_retire``
+     - 4x4
+     - A run-time retirement: ``disabled`` of the tile two cycles after its
+       router enters the first form phase of the epoch, ``retire_ack_o`` one
+       cycle before ``paused`` falls and ``STATUS`` against ``disabled``.
+       Then a reset with the request held, in which ``disabled`` falls, and
+       from the fourth edge after it ``disabled`` is high again.
    * - ``all_pairs_static_beads``, ``uniform_static_beads``,
        ``region_fb5_static_beads``, ``finding1_cw_static_beads``
      - 4x4 to 8x8, ``BEAD_MIGRATION`` 0

@@ -7,6 +7,7 @@ module bk_epoch
   parameter int unsigned ROWS           = 8,
   parameter int unsigned FLIT_W         = 256,
   parameter int unsigned FIFO_DEPTH     = 4,
+  parameter int unsigned MAX_LEN        = DEFAULT_MAX_LEN,
   parameter bit          RUNTIME_RETIRE = 1'b1
 ) (
   input  logic                      clk_i,
@@ -36,6 +37,7 @@ module bk_epoch
   input  logic                      retire_req_i,
   output logic                      retire_ack_o,
   output logic                      retire_o,
+  output tile_status_t              tile_status_o,
   input  router_view_t              view_i
 );
 
@@ -65,6 +67,9 @@ module bk_epoch
   logic                            open_d;
   logic                            ack_q;
   logic                            ack_d;
+  logic                            sampled_q;
+  tile_status_t                    tile_status_q;
+  tile_status_t                    tile_status_d;
   logic                            ingress_idle;
   logic                            node_idle;
   logic                            report_idle;
@@ -251,13 +256,31 @@ module bk_epoch
     end
   end
 
-  assign retire_ack_o = ack_q;
+  assign retire_ack_o  = ack_q;
+
+  // Register the tile status. The region unit shows a node not enabled until
+  // it samples the fault set at the first edge after reset, so sampled_q keeps
+  // that first cycle out of disabled.
+  assign tile_status_d = '{paused: !open_q, disabled: sampled_q && !status_i.enabled};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q     <= 1'b0;
+      tile_status_q <= '{paused: 1'b1, disabled: 1'b0};
+    end else begin
+      sampled_q     <= 1'b1;
+      tile_status_q <= tile_status_d;
+    end
+  end
+
+  assign tile_status_o = tile_status_q;
 
   bk_ingress #(
     .COLS      (COLS),
     .ROWS      (ROWS),
     .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .MAX_LEN   (MAX_LEN)
   ) u_ingress (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -422,5 +445,59 @@ module bk_epoch
         disabled_full[tile_index],
         status_i.enabled
     );
+
+  // Follow the stream's packets and keep last cycle's status for the checks
+  // below. The status copy has no reset, so it equals $past of the status.
+  logic         stream_packet_q;
+  tile_status_t past_tile_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_packet_q <= 1'b0;
+    end else if (inj_tvalid_i && inj_tready_o) begin
+      stream_packet_q <= !inj_tlast_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    past_tile_status_q <= tile_status_o;
+  end
+
+  a_paused_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_status_o.paused && !stream_packet_q |-> !inj_tready_o)
+  else $error("bk_epoch: ready for a new packet while paused");
+
+  a_disabled_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    past_tile_status_q.disabled |-> tile_status_o.disabled)
+  else $error("bk_epoch: disabled status fell before reset");
+
+  a_disabled_paused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_status_o.disabled != past_tile_status_q.disabled |-> tile_status_o.paused)
+  else $error("bk_epoch: disabled status changed while the ingress was open");
+
+  a_disabled_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !tile_status_o.paused |-> tile_status_o.disabled == !status_i.enabled)
+  else $error("bk_epoch: disabled status differs from the ingress's source check");
+
+  a_ack_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_ack_o |-> tile_status_o.disabled)
+  else $error("bk_epoch: retire_ack_o high for a tile whose status is not disabled");
+
+  // Cover both edges of paused and the rise of disabled, which falls only in reset
+  c_paused_rise :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_status_o.paused && !past_tile_status_q.paused);
+
+  c_paused_fall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !tile_status_o.paused && past_tile_status_q.paused);
+
+  c_disabled_rise :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_status_o.disabled && !past_tile_status_q.disabled);
 
 endmodule

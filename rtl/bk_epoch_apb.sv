@@ -6,7 +6,8 @@ module bk_epoch_apb
   parameter int unsigned COLS       = 12,
   parameter int unsigned ROWS       = 8,
   parameter int unsigned FLIT_W     = 256,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned FIFO_DEPTH = 4,
+  parameter int unsigned MAX_LEN    = DEFAULT_MAX_LEN
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,

@@ -7,6 +7,7 @@ module bk_epoch_root
   parameter int unsigned ROWS           = 8,
   parameter int unsigned FLIT_W         = 256,
   parameter int unsigned FIFO_DEPTH     = 4,
+  parameter int unsigned MAX_LEN        = DEFAULT_MAX_LEN,
   parameter bit          BEAD_MIGRATION = 1'b1,
   parameter bit          RUNTIME_RETIRE = 1'b1
 ) (
@@ -335,7 +336,8 @@ module bk_epoch_root
     .COLS      (COLS),
     .ROWS      (ROWS),
     .FLIT_W    (FLIT_W),
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .MAX_LEN   (MAX_LEN)
   ) u_apb (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -6,7 +6,8 @@ module bk_ingress
   parameter int unsigned COLS       = 12,
   parameter int unsigned ROWS       = 8,
   parameter int unsigned FLIT_W     = 256,
-  parameter int unsigned FIFO_DEPTH = 4
+  parameter int unsigned FIFO_DEPTH = 4,
+  parameter int unsigned MAX_LEN    = DEFAULT_MAX_LEN
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
@@ -68,6 +69,7 @@ module bk_ingress
 
   // Beat decisions
   logic                                    dst_disabled;
+  logic                                    too_long;
   head_t                                   front_head;
   head_t                                   forward_head;
   logic                                    is_head;
@@ -107,10 +109,18 @@ module bk_ingress
 
   assign dst_disabled = map_full[front_head.dst.y][front_head.dst.x];
 
+  // Find a length above MAX_LEN. The field holds none at MAX_LEN 31, where the
+  // compare would be constant.
+  if (MAX_LEN < 2 ** LEN_W - 1) begin : g_len_limit
+    assign too_long = 32'(front_head.len) > MAX_LEN;
+  end else begin : g_len_full
+    assign too_long = 1'b0;
+  end
+
   always_comb begin
     if (!enabled_i) begin
       refuse_code = ERR_SRC_DISABLED;
-    end else if (front_head.len == '0 || 32'(front_head.len) > MAX_LEN) begin
+    end else if (front_head.len == '0 || too_long) begin
       refuse_code = ERR_LEN_INVALID;
     end else if (32'(front_head.dst.x) >= COLS || 32'(front_head.dst.y) >= ROWS) begin
       refuse_code = ERR_DST_OUTSIDE;

@@ -7,6 +7,7 @@ module bk_noc
   parameter  int unsigned ROWS              = 8,
   parameter  int unsigned FLIT_W            = 256,
   parameter  int unsigned FIFO_DEPTH        = 4,
+  parameter  int unsigned MAX_LEN           = DEFAULT_MAX_LEN,
   parameter  bit          BEAD_MIGRATION    = 1'b1,
   parameter  int unsigned BEAD_REQUEST_HOLD = DEFAULT_BEAD_REQUEST_HOLD,
   parameter  int unsigned BEAD_REST         = DEFAULT_BEAD_REST,
@@ -14,32 +15,33 @@ module bk_noc
   parameter  bit          RUNTIME_RETIRE    = 1'b1,
   localparam int unsigned TILES             = COLS * ROWS
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  logic      [       TILES-1:0]             inj_tvalid_i,
-  output logic      [       TILES-1:0]             inj_tready_o,
-  input  logic      [       TILES-1:0][FLIT_W-1:0] inj_tdata_i,
-  input  logic      [       TILES-1:0]             inj_tlast_i,
-  output logic      [       TILES-1:0]             ej_tvalid_o,
-  input  logic      [       TILES-1:0]             ej_tready_i,
-  output logic      [       TILES-1:0][FLIT_W-1:0] ej_tdata_o,
-  output logic      [       TILES-1:0]             ej_tlast_o,
-  output logic      [       TILES-1:0]             err_valid_o,
-  input  logic      [       TILES-1:0]             err_ready_i,
-  output err_resp_t [       TILES-1:0]             err_data_o,
-  input  logic      [       TILES-1:0]             harvest_i,
-  input  logic      [       TILES-1:0]             retire_req_i,
-  output logic      [       TILES-1:0]             retire_ack_o,
-  input  logic      [  APB_ADDR_W-1:0]             paddr_i,
-  input  logic                                     psel_i,
-  input  logic                                     penable_i,
-  input  logic                                     pwrite_i,
-  input  logic      [  APB_DATA_W-1:0]             pwdata_i,
-  input  logic      [APB_DATA_W/8-1:0]             pstrb_i,
-  input  logic      [             2:0]             pprot_i,
-  output logic      [  APB_DATA_W-1:0]             prdata_o,
-  output logic                                     pready_o,
-  output logic                                     pslverr_o
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic         [       TILES-1:0]             inj_tvalid_i,
+  output logic         [       TILES-1:0]             inj_tready_o,
+  input  logic         [       TILES-1:0][FLIT_W-1:0] inj_tdata_i,
+  input  logic         [       TILES-1:0]             inj_tlast_i,
+  output logic         [       TILES-1:0]             ej_tvalid_o,
+  input  logic         [       TILES-1:0]             ej_tready_i,
+  output logic         [       TILES-1:0][FLIT_W-1:0] ej_tdata_o,
+  output logic         [       TILES-1:0]             ej_tlast_o,
+  output logic         [       TILES-1:0]             err_valid_o,
+  input  logic         [       TILES-1:0]             err_ready_i,
+  output err_resp_t    [       TILES-1:0]             err_data_o,
+  input  logic         [       TILES-1:0]             harvest_i,
+  input  logic         [       TILES-1:0]             retire_req_i,
+  output logic         [       TILES-1:0]             retire_ack_o,
+  output tile_status_t [       TILES-1:0]             tile_status_o,
+  input  logic         [  APB_ADDR_W-1:0]             paddr_i,
+  input  logic                                        psel_i,
+  input  logic                                        penable_i,
+  input  logic                                        pwrite_i,
+  input  logic         [  APB_DATA_W-1:0]             pwdata_i,
+  input  logic         [APB_DATA_W/8-1:0]             pstrb_i,
+  input  logic         [             2:0]             pprot_i,
+  output logic         [  APB_DATA_W-1:0]             prdata_o,
+  output logic                                        pready_o,
+  output logic                                        pslverr_o
 );
 
   // Parameter range
@@ -51,6 +53,9 @@ module bk_noc
   end
   if (FIFO_DEPTH < 2 || FIFO_DEPTH > 16) begin : g_bad_depth
     $error("bk_noc: FIFO_DEPTH must lie in 2 to 16");
+  end
+  if (MAX_LEN < 16 || MAX_LEN > 31) begin : g_bad_len
+    $error("bk_noc: MAX_LEN must lie in 16 to 31");
   end
 
   logic                                             rst_n;
@@ -81,6 +86,7 @@ module bk_noc
     .ROWS          (ROWS),
     .FLIT_W        (FLIT_W),
     .FIFO_DEPTH    (FIFO_DEPTH),
+    .MAX_LEN       (MAX_LEN),
     .BEAD_MIGRATION(BEAD_MIGRATION),
     .RUNTIME_RETIRE(RUNTIME_RETIRE)
   ) u_root (
@@ -182,6 +188,7 @@ module bk_noc
         .ROWS             (ROWS),
         .FLIT_W           (FLIT_W),
         .FIFO_DEPTH       (FIFO_DEPTH),
+        .MAX_LEN          (MAX_LEN),
         .BEAD_MIGRATION   (BEAD_MIGRATION),
         .BEAD_REQUEST_HOLD(BEAD_REQUEST_HOLD),
         .BEAD_REST        (BEAD_REST),
@@ -217,7 +224,8 @@ module bk_noc
         .err_data_o     (err_data_o[T]),
         .harvest_i      (harvest_i[T]),
         .retire_req_i   (retire_req_i[T]),
-        .retire_ack_o   (retire_ack_o[T])
+        .retire_ack_o   (retire_ack_o[T]),
+        .tile_status_o  (tile_status_o[T])
       );
     end
   end

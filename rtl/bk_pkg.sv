@@ -36,7 +36,7 @@ package bk_pkg;
   localparam int unsigned LEN_W = 5;
   localparam int unsigned CLASS_W = 4;
   localparam int unsigned HEAD_RESERVED_W = HEAD_W - LEN_W - CLASS_W - 4 * COORD_W;
-  localparam int unsigned MAX_LEN = 16;
+  localparam int unsigned DEFAULT_MAX_LEN = 16;
 
   typedef struct packed {
     logic [HEAD_RESERVED_W-1:0] reserved;
@@ -149,6 +149,12 @@ package bk_pkg;
     logic retired;
     logic sacrificed;
   } node_status_t;
+
+  // Tile status at the mesh boundary
+  typedef struct packed {
+    logic paused;
+    logic disabled;
+  } tile_status_t;
 
   // Moves a bead may not make from this node: a pin stops both directions,
   // a bound one of them

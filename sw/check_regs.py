@@ -41,17 +41,35 @@ def main():
     text = pathlib.Path(args.doc).read_text()
     checks = []
 
-    # Registers and fields of the global window
+    # Largest value of each parameter
+    largest = {}
+    for row in table_rows(text, "Parameters\n----------"):
+        match = re.fullmatch(r"(\d+) to (\d+)", row[1])
+        if match:
+            largest[row[0].strip("`")] = int(match.group(2))
+    if "MAX_LEN" not in largest:
+        raise SystemExit("check_regs: no range of MAX_LEN in the parameter table")
+
+    # Registers and fields of the global window. A build field, named as its parameter or
+    # with the parameter in parentheses, must hold the parameter's largest value.
+    too_narrow = []
     for row in table_rows(text, "Global window:"):
         offset, name, _access, reset, fields = row
         name = name.strip("`")
         checks.append((f"BK_{name}_OFFSET", int(offset, 16)))
         if name == "ID":
             checks.append(("BK_ID_VALUE", int(reset, 16)))
-        for high, low, field in re.findall(r"\[(\d+):(\d+)\] ``(\w+)``", fields):
+        for high, low, field, parameter in re.findall(
+                r"\[(\d+):(\d+)\] ``(\w+)``(?: \(``(\w+)``\))?", fields):
             width = int(high) - int(low) + 1
             checks.append((f"BK_{name}_{field}_SHIFT", int(low)))
             checks.append((f"BK_{name}_{field}_MASK", (1 << width) - 1))
+            limit = largest.get(parameter or field) if name.startswith("BUILD") else None
+            if limit is not None and limit >= 1 << width:
+                too_narrow.append(f"{name}.{field} ({width} bits) cannot hold {limit}")
+    if too_narrow:
+        print(f"check_regs: FAIL: {'; '.join(too_narrow)}")
+        return 1
 
     # Router window layout
     layout = table_rows(text, "Router windows\n~~~~~~~~~~~~~~")

@@ -9,6 +9,7 @@ PORTS = [
     ("inj_tdata_i", None), ("inj_tlast_i", None), ("ej_tvalid_o", None), ("ej_tready_i", None),
     ("ej_tdata_o", None), ("ej_tlast_o", None), ("err_valid_o", None), ("err_ready_i", None),
     ("err_data_o", None), ("harvest_i", None), ("retire_req_i", None), ("retire_ack_o", None),
+    ("tile_status_o", None),
     ("paddr_i", None), ("psel_i", None), ("penable_i", None), ("pwrite_i", None),
     ("pwdata_i", None), ("pstrb_i", None), ("pprot_i", None), ("prdata_o", None),
     ("pready_o", None), ("pslverr_o", None),
@@ -77,6 +78,7 @@ def shim(cols, rows, flit_w, netlist_top):
     add(f"  parameter int unsigned ROWS           = {rows},")
     add(f"  parameter int unsigned FLIT_W         = {flit_w},")
     add("  parameter int unsigned FIFO_DEPTH     = 4,")
+    add("  parameter int unsigned MAX_LEN        = DEFAULT_MAX_LEN,")
     add("  parameter bit          BEAD_MIGRATION = 1'b1,")
     add("  parameter bit          RUNTIME_RETIRE = 1'b1,")
     add("  parameter int unsigned BEAD_REQUEST_HOLD = DEFAULT_BEAD_REQUEST_HOLD,")
@@ -100,6 +102,7 @@ def shim(cols, rows, flit_w, netlist_top):
     add("  input  logic      [       TILES-1:0]             harvest_i,")
     add("  input  logic      [       TILES-1:0]             retire_req_i,")
     add("  output logic      [       TILES-1:0]             retire_ack_o,")
+    add("  output tile_status_t [    TILES-1:0]             tile_status_o,")
     add("  input  logic      [  APB_ADDR_W-1:0]             paddr_i,")
     add("  input  logic                                     psel_i,")
     add("  input  logic                                     penable_i,")
@@ -115,6 +118,7 @@ def shim(cols, rows, flit_w, netlist_top):
     add("  // Refuse parameters other than those of the netlist")
     add("  initial begin")
     add(f"    if (COLS != {cols} || ROWS != {rows} || FLIT_W != {flit_w} || FIFO_DEPTH != 4")
+    add("        || MAX_LEN != DEFAULT_MAX_LEN")
     add("        || !BEAD_MIGRATION || !RUNTIME_RETIRE || BEAD_REQUEST_HOLD != DEFAULT_BEAD_REQUEST_HOLD")
     add("        || BEAD_REST != DEFAULT_BEAD_REST || BEAD_FENCE_LIMIT != DEFAULT_BEAD_FENCE_LIMIT) begin")
     add(f"      $fatal(1, \"bk_noc netlist: built for COLS={cols} ROWS={rows} FLIT_W={flit_w}\");")

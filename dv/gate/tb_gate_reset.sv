@@ -16,64 +16,66 @@ module tb_gate_reset
   localparam int unsigned ROUTER_WINDOW = 'h40000;
   localparam int unsigned UNMAPPED_WINDOW = 'h80000;
 
-  logic                                       clk;
-  logic                                       rst_n;
-  logic        [       TILES-1:0]             inj_tvalid;
-  logic        [       TILES-1:0]             inj_tready;
-  logic        [       TILES-1:0][FLIT_W-1:0] inj_tdata;
-  logic        [       TILES-1:0]             inj_tlast;
-  logic        [       TILES-1:0]             ej_tvalid;
-  logic        [       TILES-1:0]             ej_tready;
-  logic        [       TILES-1:0][FLIT_W-1:0] ej_tdata;
-  logic        [       TILES-1:0]             ej_tlast;
-  logic        [       TILES-1:0]             err_valid;
-  logic        [       TILES-1:0]             err_ready;
-  err_resp_t   [       TILES-1:0]             err_data;
-  logic        [       TILES-1:0]             harvest;
-  logic        [       TILES-1:0]             retire_req;
-  logic        [       TILES-1:0]             retire_ack;
-  logic        [  APB_ADDR_W-1:0]             paddr;
-  logic                                       psel;
-  logic                                       penable;
-  logic                                       pwrite;
-  logic        [  APB_DATA_W-1:0]             pwdata;
-  logic        [APB_DATA_W/8-1:0]             pstrb;
-  logic        [             2:0]             pprot;
-  logic        [  APB_DATA_W-1:0]             prdata;
-  logic                                       pready;
-  logic                                       pslverr;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic         [       TILES-1:0]             inj_tvalid;
+  logic         [       TILES-1:0]             inj_tready;
+  logic         [       TILES-1:0][FLIT_W-1:0] inj_tdata;
+  logic         [       TILES-1:0]             inj_tlast;
+  logic         [       TILES-1:0]             ej_tvalid;
+  logic         [       TILES-1:0]             ej_tready;
+  logic         [       TILES-1:0][FLIT_W-1:0] ej_tdata;
+  logic         [       TILES-1:0]             ej_tlast;
+  logic         [       TILES-1:0]             err_valid;
+  logic         [       TILES-1:0]             err_ready;
+  err_resp_t    [       TILES-1:0]             err_data;
+  logic         [       TILES-1:0]             harvest;
+  logic         [       TILES-1:0]             retire_req;
+  logic         [       TILES-1:0]             retire_ack;
+  tile_status_t [       TILES-1:0]             tile_status;
+  logic         [  APB_ADDR_W-1:0]             paddr;
+  logic                                        psel;
+  logic                                        penable;
+  logic                                        pwrite;
+  logic         [  APB_DATA_W-1:0]             pwdata;
+  logic         [APB_DATA_W/8-1:0]             pstrb;
+  logic         [             2:0]             pprot;
+  logic         [  APB_DATA_W-1:0]             prdata;
+  logic                                        pready;
+  logic                                        pslverr;
 
-  bit                                         checking;
-  int unsigned                                errors;
-  int unsigned                                checked_cycles;
+  bit                                          checking;
+  int unsigned                                 errors;
+  int unsigned                                 checked_cycles;
 
   bk_noc dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .inj_tvalid_i(inj_tvalid),
-    .inj_tready_o(inj_tready),
-    .inj_tdata_i (inj_tdata),
-    .inj_tlast_i (inj_tlast),
-    .ej_tvalid_o (ej_tvalid),
-    .ej_tready_i (ej_tready),
-    .ej_tdata_o  (ej_tdata),
-    .ej_tlast_o  (ej_tlast),
-    .err_valid_o (err_valid),
-    .err_ready_i (err_ready),
-    .err_data_o  (err_data),
-    .harvest_i   (harvest),
-    .retire_req_i(retire_req),
-    .retire_ack_o(retire_ack),
-    .paddr_i     (paddr),
-    .psel_i      (psel),
-    .penable_i   (penable),
-    .pwrite_i    (pwrite),
-    .pwdata_i    (pwdata),
-    .pstrb_i     (pstrb),
-    .pprot_i     (pprot),
-    .prdata_o    (prdata),
-    .pready_o    (pready),
-    .pslverr_o   (pslverr)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .inj_tvalid_i (inj_tvalid),
+    .inj_tready_o (inj_tready),
+    .inj_tdata_i  (inj_tdata),
+    .inj_tlast_i  (inj_tlast),
+    .ej_tvalid_o  (ej_tvalid),
+    .ej_tready_i  (ej_tready),
+    .ej_tdata_o   (ej_tdata),
+    .ej_tlast_o   (ej_tlast),
+    .err_valid_o  (err_valid),
+    .err_ready_i  (err_ready),
+    .err_data_o   (err_data),
+    .harvest_i    (harvest),
+    .retire_req_i (retire_req),
+    .retire_ack_o (retire_ack),
+    .tile_status_o(tile_status),
+    .paddr_i      (paddr),
+    .psel_i       (psel),
+    .penable_i    (penable),
+    .pwrite_i     (pwrite),
+    .pwdata_i     (pwdata),
+    .pstrb_i      (pstrb),
+    .pprot_i      (pprot),
+    .prdata_o     (prdata),
+    .pready_o     (pready),
+    .pslverr_o    (pslverr)
   );
 
   // Run the clock
@@ -97,6 +99,8 @@ module tb_gate_reset
         flag($sformatf("ej_tvalid_o[%0d]", tile), ej_tvalid[tile]);
         flag($sformatf("err_valid_o[%0d]", tile), err_valid[tile]);
         flag($sformatf("retire_ack_o[%0d]", tile), retire_ack[tile]);
+        flag($sformatf("tile_status_o[%0d].paused", tile), tile_status[tile].paused);
+        flag($sformatf("tile_status_o[%0d].disabled", tile), tile_status[tile].disabled);
         if (ej_tvalid[tile] === 1'b1) begin
           flag($sformatf("ej_tlast_o[%0d]", tile), ^ej_tlast[tile]);
           flag($sformatf("ej_tdata_o[%0d]", tile), ^ej_tdata[tile]);

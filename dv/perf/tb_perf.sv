@@ -8,6 +8,7 @@ module tb_perf
   parameter int unsigned ROWS              = 2,
   parameter int unsigned FLIT_W            = 64,
   parameter int unsigned FIFO_DEPTH        = 4,
+  parameter int unsigned MAX_LEN           = DEFAULT_MAX_LEN,
   parameter bit          BEAD_MIGRATION    = 1'b1,
   parameter int unsigned BEAD_REQUEST_HOLD = DEFAULT_BEAD_REQUEST_HOLD,
   parameter int unsigned BEAD_REST         = DEFAULT_BEAD_REST,
@@ -45,59 +46,62 @@ module tb_perf
   always @(posedge clk) cycle <= cycle + 1;
 
   // Tile side of the block
-  logic      [     TILES-1:0]             inj_tvalid;
-  logic      [     TILES-1:0]             inj_tready;
-  logic      [     TILES-1:0][FLIT_W-1:0] inj_tdata;
-  logic      [     TILES-1:0]             inj_tlast;
-  logic      [     TILES-1:0]             ej_tvalid;
-  logic      [     TILES-1:0]             ej_tready;
-  logic      [     TILES-1:0][FLIT_W-1:0] ej_tdata;
-  logic      [     TILES-1:0]             ej_tlast;
-  logic      [     TILES-1:0]             err_valid;
-  err_resp_t [     TILES-1:0]             err_data;
-  logic      [     TILES-1:0]             harvest;
-  logic      [     TILES-1:0]             retire_req;
-  logic      [     TILES-1:0]             retire_ack;
-  logic      [APB_DATA_W-1:0]             prdata;
-  logic                                   pready;
-  logic                                   pslverr;
+  logic         [     TILES-1:0]             inj_tvalid;
+  logic         [     TILES-1:0]             inj_tready;
+  logic         [     TILES-1:0][FLIT_W-1:0] inj_tdata;
+  logic         [     TILES-1:0]             inj_tlast;
+  logic         [     TILES-1:0]             ej_tvalid;
+  logic         [     TILES-1:0]             ej_tready;
+  logic         [     TILES-1:0][FLIT_W-1:0] ej_tdata;
+  logic         [     TILES-1:0]             ej_tlast;
+  logic         [     TILES-1:0]             err_valid;
+  err_resp_t    [     TILES-1:0]             err_data;
+  logic         [     TILES-1:0]             harvest;
+  logic         [     TILES-1:0]             retire_req;
+  logic         [     TILES-1:0]             retire_ack;
+  tile_status_t [     TILES-1:0]             tile_status;
+  logic         [APB_DATA_W-1:0]             prdata;
+  logic                                      pready;
+  logic                                      pslverr;
 
   bk_noc #(
     .COLS             (COLS),
     .ROWS             (ROWS),
     .FLIT_W           (FLIT_W),
     .FIFO_DEPTH       (FIFO_DEPTH),
+    .MAX_LEN          (MAX_LEN),
     .BEAD_MIGRATION   (BEAD_MIGRATION),
     .BEAD_REQUEST_HOLD(BEAD_REQUEST_HOLD),
     .BEAD_REST        (BEAD_REST),
     .BEAD_FENCE_LIMIT (BEAD_FENCE_LIMIT)
   ) dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .inj_tvalid_i(inj_tvalid),
-    .inj_tready_o(inj_tready),
-    .inj_tdata_i (inj_tdata),
-    .inj_tlast_i (inj_tlast),
-    .ej_tvalid_o (ej_tvalid),
-    .ej_tready_i (ej_tready),
-    .ej_tdata_o  (ej_tdata),
-    .ej_tlast_o  (ej_tlast),
-    .err_valid_o (err_valid),
-    .err_ready_i ({TILES{1'b1}}),
-    .err_data_o  (err_data),
-    .harvest_i   (harvest),
-    .retire_req_i(retire_req),
-    .retire_ack_o(retire_ack),
-    .paddr_i     ('0),
-    .psel_i      (1'b0),
-    .penable_i   (1'b0),
-    .pwrite_i    (1'b0),
-    .pwdata_i    ('0),
-    .pstrb_i     ('0),
-    .pprot_i     ('0),
-    .prdata_o    (prdata),
-    .pready_o    (pready),
-    .pslverr_o   (pslverr)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .inj_tvalid_i (inj_tvalid),
+    .inj_tready_o (inj_tready),
+    .inj_tdata_i  (inj_tdata),
+    .inj_tlast_i  (inj_tlast),
+    .ej_tvalid_o  (ej_tvalid),
+    .ej_tready_i  (ej_tready),
+    .ej_tdata_o   (ej_tdata),
+    .ej_tlast_o   (ej_tlast),
+    .err_valid_o  (err_valid),
+    .err_ready_i  ({TILES{1'b1}}),
+    .err_data_o   (err_data),
+    .harvest_i    (harvest),
+    .retire_req_i (retire_req),
+    .retire_ack_o (retire_ack),
+    .tile_status_o(tile_status),
+    .paddr_i      ('0),
+    .psel_i       (1'b0),
+    .penable_i    (1'b0),
+    .pwrite_i     (1'b0),
+    .pwdata_i     ('0),
+    .pstrb_i      ('0),
+    .pprot_i      ('0),
+    .prdata_o     (prdata),
+    .pready_o     (pready),
+    .pslverr_o    (pslverr)
   );
 
   // Test state
@@ -835,7 +839,7 @@ module tb_perf
     case (perf_kind)
       "line_rate":         run_line_rate();
       "zero_load_latency": run_zero_load(4);
-      "long_packet":       run_zero_load(16);
+      "long_packet":       run_zero_load(MAX_LEN);
       "saturation": begin
         if ($test$plusargs("FIGURE")) begin
           run_sweep($sformatf(

@@ -9,6 +9,7 @@ module tb_noc
   parameter int unsigned ROWS              = 4,
   parameter int unsigned FLIT_W            = 64,
   parameter int unsigned FIFO_DEPTH        = 4,
+  parameter int unsigned MAX_LEN           = DEFAULT_MAX_LEN,
   parameter bit          BEAD_MIGRATION    = 1'b1,
   parameter int unsigned BEAD_REQUEST_HOLD = DEFAULT_BEAD_REQUEST_HOLD,
   parameter int unsigned BEAD_REST         = DEFAULT_BEAD_REST,
@@ -41,6 +42,11 @@ module tb_noc
   localparam logic [3:0] PHASE_CUT_VALUE = 4'd9;
   localparam logic [3:0] PHASE_JOIN_VALUE = 4'd10;
 
+  // Expect the disabled bit of a fault held through reset from the fourth edge after reset, and
+  // that of a retired tile two cycles after its router enters the first form phase of the epoch
+  localparam int unsigned BOOT_STATUS_EDGE = 4;
+  localparam int unsigned RETIRE_STATUS_DELAY = 2;
+
   logic                                           clk;
   logic                                           rst_n;
 
@@ -58,6 +64,7 @@ module tb_noc
   logic            [       TILES-1:0]             harvest;
   logic            [       TILES-1:0]             retire_req;
   logic            [       TILES-1:0]             retire_ack;
+  tile_status_t    [       TILES-1:0]             tile_status;
   logic            [       TILES-1:0]             source_busy;
 
   logic            [  APB_ADDR_W-1:0]             paddr;
@@ -108,38 +115,40 @@ module tb_noc
     .ROWS             (ROWS),
     .FLIT_W           (FLIT_W),
     .FIFO_DEPTH       (FIFO_DEPTH),
+    .MAX_LEN          (MAX_LEN),
     .BEAD_MIGRATION   (BEAD_MIGRATION),
     .BEAD_REQUEST_HOLD(BEAD_REQUEST_HOLD),
     .BEAD_REST        (BEAD_REST),
     .BEAD_FENCE_LIMIT (BEAD_FENCE_LIMIT),
     .RUNTIME_RETIRE   (RUNTIME_RETIRE)
   ) dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .inj_tvalid_i(inj_tvalid),
-    .inj_tready_o(inj_tready),
-    .inj_tdata_i (inj_tdata),
-    .inj_tlast_i (inj_tlast),
-    .ej_tvalid_o (ej_tvalid),
-    .ej_tready_i (ej_tready),
-    .ej_tdata_o  (ej_tdata),
-    .ej_tlast_o  (ej_tlast),
-    .err_valid_o (err_valid),
-    .err_ready_i (err_ready),
-    .err_data_o  (err_data),
-    .harvest_i   (harvest),
-    .retire_req_i(retire_req),
-    .retire_ack_o(retire_ack),
-    .paddr_i     (paddr),
-    .psel_i      (psel),
-    .penable_i   (penable),
-    .pwrite_i    (pwrite),
-    .pwdata_i    (pwdata),
-    .pstrb_i     (pstrb),
-    .pprot_i     (pprot),
-    .prdata_o    (prdata),
-    .pready_o    (pready),
-    .pslverr_o   (pslverr)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .inj_tvalid_i (inj_tvalid),
+    .inj_tready_o (inj_tready),
+    .inj_tdata_i  (inj_tdata),
+    .inj_tlast_i  (inj_tlast),
+    .ej_tvalid_o  (ej_tvalid),
+    .ej_tready_i  (ej_tready),
+    .ej_tdata_o   (ej_tdata),
+    .ej_tlast_o   (ej_tlast),
+    .err_valid_o  (err_valid),
+    .err_ready_i  (err_ready),
+    .err_data_o   (err_data),
+    .harvest_i    (harvest),
+    .retire_req_i (retire_req),
+    .retire_ack_o (retire_ack),
+    .tile_status_o(tile_status),
+    .paddr_i      (paddr),
+    .psel_i       (psel),
+    .penable_i    (penable),
+    .pwrite_i     (pwrite),
+    .pwdata_i     (pwdata),
+    .pstrb_i      (pstrb),
+    .pprot_i      (pprot),
+    .prdata_o     (prdata),
+    .pready_o     (pready),
+    .pslverr_o    (pslverr)
   );
 
   // Tap every turn controller and allocator for the bead monitor
@@ -263,6 +272,21 @@ module tb_noc
     .cw_i   (cw_tap),
     .ccw_i  (ccw_tap),
     .lock_i (lock_tap)
+  );
+
+  tb_status_monitor #(
+    .COLS     (COLS),
+    .ROWS     (ROWS),
+    .BOOT_EDGE(BOOT_STATUS_EDGE)
+  ) u_status_monitor (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .status_i    (tile_status),
+    .inj_tvalid_i(inj_tvalid),
+    .inj_tready_i(inj_tready),
+    .inj_tlast_i (inj_tlast),
+    .retire_ack_i(retire_ack),
+    .phase_i     (phase_tap)
   );
 
   // Check outputs during reset and unrequested acknowledges
@@ -421,6 +445,8 @@ module tb_noc
                ack_expected
                ));
     end
+    u_status_monitor.check_disabled("after boot");
+    u_status_monitor.check_open("after boot");
   endtask
 
   task automatic boot();
@@ -511,7 +537,7 @@ module tb_noc
 
   // Run every pair at four lengths
   task automatic test_all_pairs();
-    int unsigned lengths   [4] = '{1, 2, 4, 16};
+    int unsigned lengths   [4] = '{1, 2, 4, MAX_LEN};
     int unsigned total = 0;
     foreach (lengths[index]) begin
       for (int unsigned src = 0; src < TILES; src++) begin
@@ -545,20 +571,24 @@ module tb_noc
   endtask
 
   task automatic test_refusals();
+    if (MAX_LEN >= LEN_LIMIT) begin
+      env.fail($sformatf("the refusal test needs lengths above MAX_LEN %0d", MAX_LEN));
+      return;
+    end
     env.random_knobs(1, 1);
 
     // Send every refusal code from every tile, between good packets
     for (int unsigned src = 0; src < TILES; src++) begin
       void'(env.send(src, $urandom_range(15, COLS), $urandom_range(ROWS - 1, 0), 4));
       void'(env.send(src, $urandom_range(COLS - 1, 0), $urandom_range(15, ROWS), 1));
-      void'(env.send(src, 15, 15, 16, 16));
-      void'(env.send_to(src, env.pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send(src, 15, 15, MAX_LEN, MAX_LEN));
+      void'(env.send_to(src, env.pick_destination(src), $urandom_range(MAX_LEN, 1)));
       void'(env.send(src, src % COLS, src / COLS, 0, 1));
       void'(env.send(src, 15, 15, 0, 3));
-      void'(env.send(src, src % COLS, src / COLS, 17, 17));
-      void'(env.send(src, 0, 0, 31, 2));
-      void'(env.send(src, 15, 0, $urandom_range(31, 17), $urandom_range(5, 1)));
-      void'(env.send_to(src, env.pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send(src, src % COLS, src / COLS, MAX_LEN + 1, MAX_LEN + 1));
+      void'(env.send(src, 0, 0, LEN_LIMIT, 2));
+      void'(env.send(src, 15, 0, $urandom_range(LEN_LIMIT, MAX_LEN + 1), $urandom_range(5, 1)));
+      void'(env.send_to(src, env.pick_destination(src), $urandom_range(MAX_LEN, 1)));
     end
     drain("refusal codes");
     if (env.refused_count != 8 * TILES || env.err_count != 8 * TILES) begin
@@ -626,10 +656,10 @@ module tb_noc
         int unsigned dst = env.pick_destination(src);
         void'(env.send(src, dst % COLS, dst / COLS, cases[index][0], cases[index][1]));
         dst = env.pick_destination(src);
-        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1)));
+        void'(env.send_to(src, dst, $urandom_range(MAX_LEN, 1)));
       end
       void'(env.send(src, src % COLS, src / COLS, 0, 5));
-      void'(env.send(src, src % COLS, src / COLS, 20, 2));
+      void'(env.send(src, src % COLS, src / COLS, (MAX_LEN + 4 <= LEN_LIMIT) ? MAX_LEN + 4 : 0, 2));
       void'(env.send(src, 15, 15, 4, 9));
     end
     env.shuffle_sources();
@@ -694,7 +724,7 @@ module tb_noc
     assert_reset(reset_cycles);
     env.random_knobs(0, 0);
     for (int unsigned tile = 0; tile < TILES; tile++) begin
-      void'(env.send_to(tile, env.pick_destination(tile), $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send_to(tile, env.pick_destination(tile), $urandom_range(MAX_LEN, 1)));
     end
     release_reset();
     #1;
@@ -735,7 +765,7 @@ module tb_noc
     logic [31:0] build0;
     logic [31:0] build1;
     build0 = 32'(COLS) | (32'(ROWS) << 8) | (32'(FIFO_DEPTH) << 16);
-    build1 = 32'(FLIT_W % 1024) | (32'(PACKET_MAX_LEN) << 16) | (32'(REGION_RECORDS) << 24);
+    build1 = 32'(FLIT_W % 1024) | (32'(MAX_LEN) << 16) | (32'(REGION_RECORDS) << 24);
 
     // Read identity and build
     apb_expect(REG_ID, ID_VALUE, "ID");
@@ -842,7 +872,7 @@ module tb_noc
 
   // Run every pair of a fault pattern, disabled tiles included
   task automatic test_region_pairs();
-    int unsigned lengths       [3] = '{1, 4, 16};
+    int unsigned lengths       [3] = '{1, 4, MAX_LEN};
     int unsigned delivered = 0;
     int unsigned refused = 0;
     foreach (lengths[index]) begin
@@ -879,12 +909,12 @@ module tb_noc
       int unsigned src;
       if (env.chance(8)) begin
         src = $urandom_range(TILES - 1, 0);
-        void'(env.send_to(src, $urandom_range(TILES - 1, 0), $urandom_range(PACKET_MAX_LEN, 1)));
+        void'(env.send_to(src, $urandom_range(TILES - 1, 0), $urandom_range(MAX_LEN, 1)));
       end else if (env.chance(3)) begin
         env.send_bad(env.pick_source());
       end else begin
         src = env.pick_source();
-        void'(env.send_to(src, env.pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1), 1));
+        void'(env.send_to(src, env.pick_destination(src), $urandom_range(MAX_LEN, 1), 1));
       end
     end
     drain("random traffic around regions");
@@ -1179,7 +1209,7 @@ module tb_noc
       for (int unsigned src = 0; src < TILES; src++) begin
         int unsigned dst = tile_at((src / COLS) % COLS, (src % COLS) % ROWS);
         if (env.tile_disabled[src] || env.tile_disabled[dst]) continue;
-        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+        void'(env.send_to(src, dst, $urandom_range(MAX_LEN, 1), 1));
         sent++;
       end
     end
@@ -1213,7 +1243,7 @@ module tb_noc
     for (int unsigned index = 0; index < count; index++) begin
       int unsigned src = env.pick_source();
       int unsigned dst = env.chance(hot_pct) ? hot : env.pick_destination(src);
-      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+      void'(env.send_to(src, dst, $urandom_range(MAX_LEN, 1), 1));
     end
     drain_counted("hotspot", count);
     expect_moves("bead", u_bead_monitor.cw_moves + u_bead_monitor.ccw_moves);
@@ -1233,14 +1263,14 @@ module tb_noc
         dst = env.pick_destination(src);
         tries++;
       end while (tries < 20 && (dst % COLS == src % COLS || dst / COLS == src / COLS));
-      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+      void'(env.send_to(src, dst, $urandom_range(MAX_LEN, 1), 1));
       sent++;
     end
     drain_counted("turning traffic", sent);
     expect_moves("bead", u_bead_monitor.cw_moves + u_bead_monitor.ccw_moves);
   endtask
 
-  // Hold SW at (2,0) with slow 16-flit worms, then ask for ES at (2,1) with eastbound traffic, so
+  // Hold SW at (2,0) with slow worms of MAX_LEN flits, then ask for ES at (2,1) with eastbound traffic, so
   // that the cw bead is asked to leave (2,0) while a worm holds SW there
   task automatic test_bead_held_turn();
     int unsigned corner = tile_at(2, 0);
@@ -1257,9 +1287,9 @@ module tb_noc
 
     // Start the slow worms and wait until one holds SW at (2,0)
     for (int unsigned round = 0; round < 6; round++) begin
-      void'(env.send_to(tile_at(2, 1), tile_at(0, 0), PACKET_MAX_LEN));
-      void'(env.send_to(tile_at(2, 2), tile_at(1, 0), PACKET_MAX_LEN));
-      void'(env.send_to(tile_at(2, 3), tile_at(0, 0), PACKET_MAX_LEN));
+      void'(env.send_to(tile_at(2, 1), tile_at(0, 0), MAX_LEN));
+      void'(env.send_to(tile_at(2, 2), tile_at(1, 0), MAX_LEN));
+      void'(env.send_to(tile_at(2, 3), tile_at(0, 0), MAX_LEN));
       sent += 3;
     end
     while (!lock_tap[corner][NORTH][WEST] && waited < 4000) begin
@@ -1303,7 +1333,7 @@ module tb_noc
     env.random_knobs(0, 0);
     env.ej_ready_pct[slow_tile] = 4;
     for (int unsigned round = 0; round < 10; round++) begin
-      void'(env.send_to(tile_at(2, 3), slow_tile, PACKET_MAX_LEN));
+      void'(env.send_to(tile_at(2, 3), slow_tile, MAX_LEN));
       sent++;
       for (int unsigned repeat_index = 0; repeat_index < 3; repeat_index++) begin
         void'(env.send_to(tile_at(2, 2), tile_at(0, 0), 4));
@@ -1379,7 +1409,7 @@ module tb_noc
     env.random_knobs(1, 1);
     for (int unsigned src = 0; src < TILES; src++) begin
       for (int unsigned dst = 0; dst < TILES; dst++) begin
-        void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1)));
+        void'(env.send_to(src, dst, $urandom_range(MAX_LEN, 1)));
         count++;
       end
       void'(env.send(src, 15, 15, 0, 3));
@@ -1433,7 +1463,7 @@ module tb_noc
               ROWS - 1, 0
           ),
           $urandom_range(
-              PACKET_MAX_LEN, 1)
+              MAX_LEN, 1)
       ));
     end
     void'(env.send(disabled, 15, 15, 0, 3));
@@ -1441,7 +1471,7 @@ module tb_noc
     // Run traffic that stays clear of it
     for (int unsigned index = 0; index < count; index++) begin
       int unsigned src = env.pick_source();
-      void'(env.send_to(src, env.pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1), 1));
+      void'(env.send_to(src, env.pick_destination(src), $urandom_range(MAX_LEN, 1), 1));
     end
     drain("traffic around the disabled tile");
     if (env.refused_count != 11) begin
@@ -1668,11 +1698,10 @@ module tb_noc
         int unsigned len;
         int unsigned dst;
         if (env.tile_disabled[tile] || $urandom_range(999, 0) >= offer_permille) continue;
-        len = (offer_len != 0) ? offer_len : $urandom_range(PACKET_MAX_LEN, 1);
+        len = (offer_len != 0) ? offer_len : $urandom_range(MAX_LEN, 1);
         dst = $urandom_range(TILES - 1, 0);
         if (env.chance(offer_long_pct)) begin
-          void'(env.send(tile, dst % COLS, dst / COLS, len,
-                         $urandom_range(3 * PACKET_MAX_LEN, len + 1)));
+          void'(env.send(tile, dst % COLS, dst / COLS, len, $urandom_range(3 * MAX_LEN, len + 1)));
         end else begin
           void'(env.send_to(tile, dst, len));
         end
@@ -1733,6 +1762,7 @@ module tb_noc
     env.route_around = 1'b1;
     bead_mark        = link_total;
     check_table_tiles($sformatf("stage %0d", stage));
+    u_status_monitor.check_disabled($sformatf("after stage %0d", stage));
     $display("cycle %0d: stage %0d in force, %0d of %0d tiles enabled", env.cycle, stage,
              env.enabled_tiles(), TILES);
   endtask
@@ -1835,11 +1865,11 @@ module tb_noc
       int unsigned src;
       if (stage_enabled(stage, tile)) continue;
       if (!env.stuck_open[tile]) begin
-        void'(env.send_to(tile, env.pick_source(), $urandom_range(PACKET_MAX_LEN, 1)));
+        void'(env.send_to(tile, env.pick_source(), $urandom_range(MAX_LEN, 1)));
         expected++;
       end
       src = env.pick_source();
-      void'(env.send_to(src, tile, $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send_to(src, tile, $urandom_range(MAX_LEN, 1)));
       expected++;
     end
     drain("packets from and to the disabled tiles");
@@ -2010,7 +2040,7 @@ module tb_noc
     int unsigned     warm = 1500;
     offer_len      = len;
     offer_permille = 400 / len;
-    offer_long_pct = (len == PACKET_MAX_LEN) ? 2 : 0;
+    offer_long_pct = (len == MAX_LEN) ? 2 : 0;
     env.random_knobs(0, 0);
     $display("offered load %0.3f flits per tile per cycle, %0d-flit packets",
              real'(offer_permille) * len / 1000.0, len);
@@ -2225,7 +2255,7 @@ module tb_noc
     env.gap_pct[blocked]       = 0;
     void'(env.send(blocked, 15, 0, 4));
     void'(env.send(blocked, 0, 15, 4));
-    void'(env.send_to(blocked, TILES - 1, PACKET_MAX_LEN));
+    void'(env.send_to(blocked, TILES - 1, MAX_LEN));
     offer_len      = 0;
     offer_permille = 20;
     offer_long_pct = 0;
@@ -2320,8 +2350,8 @@ module tb_noc
     env.random_knobs(1, 1);
     for (int unsigned round = 0; round < 6; round++) begin
       for (int unsigned index = 0; index < 4; index++) begin
-        void'(env.send_to(tile, env.pick_destination(tile), $urandom_range(PACKET_MAX_LEN, 1)));
-        void'(env.send_to(env.pick_source(), tile, $urandom_range(PACKET_MAX_LEN, 1)));
+        void'(env.send_to(tile, env.pick_destination(tile), $urandom_range(MAX_LEN, 1)));
+        void'(env.send_to(env.pick_source(), tile, $urandom_range(MAX_LEN, 1)));
       end
       env.queue_uniform(4 * TILES, 0, 1);
       drain("traffic with a request held");
@@ -2643,7 +2673,7 @@ module tb_noc
       int unsigned dst;
       do src = env.pick_source(); while (src == retiring);
       do dst = env.pick_destination(src); while (dst == retiring);
-      void'(env.send_to(src, dst, $urandom_range(PACKET_MAX_LEN, 1), 1));
+      void'(env.send_to(src, dst, $urandom_range(MAX_LEN, 1), 1));
     end
 
     // Request while the traffic runs and follow the epoch register
@@ -2674,6 +2704,7 @@ module tb_noc
         if (!seen_drain) env.fail("the epoch register never read the drain phase");
         env.tile_disabled[retiring] = 1'b1;
         env.route_around            = 1'b1;
+        u_status_monitor.check_disabled("after the retirement");
       end
     join
     $display("pause phase %sseen on the epoch register", seen_pause ? "" : "not ");
@@ -2682,8 +2713,8 @@ module tb_noc
     for (int unsigned index = 0; index < 4; index++) begin
       int unsigned other;
       do other = env.pick_source(); while (other == retiring);
-      void'(env.send_to(retiring, other, $urandom_range(PACKET_MAX_LEN, 1)));
-      void'(env.send_to(other, retiring, $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send_to(retiring, other, $urandom_range(MAX_LEN, 1)));
+      void'(env.send_to(other, retiring, $urandom_range(MAX_LEN, 1)));
     end
     env.queue_uniform(10 * TILES, 0, 1);
     drain("traffic after the retirement");
@@ -2723,16 +2754,293 @@ module tb_noc
       end
     join
     for (int unsigned index = 0; index < 4; index++) begin
-      void'(env.send_to(
-          retiring, env.pick_destination(retiring), $urandom_range(PACKET_MAX_LEN, 1)
-      ));
-      void'(env.send_to(env.pick_source(), retiring, $urandom_range(PACKET_MAX_LEN, 1)));
+      void'(env.send_to(retiring, env.pick_destination(retiring), $urandom_range(MAX_LEN, 1)));
+      void'(env.send_to(env.pick_source(), retiring, $urandom_range(MAX_LEN, 1)));
     end
     drain("traffic from and to the requesting tile");
   endtask
 
+  // Send worms of MAX_LEN flits between distant tiles, first gapless and all at once, then with
+  // gaps and backpressure
+  task automatic test_long_worms();
+    int unsigned corners  [4] = '{0, COLS - 1, TILES - COLS, TILES - 1};
+    int unsigned sent = 0;
+    env.random_knobs(0, 0);
+    for (int unsigned round = 0; round < 6; round++) begin
+      foreach (corners[index]) begin
+        void'(env.send_to(corners[index], corners[3-index], MAX_LEN));
+        sent++;
+      end
+    end
+    for (int unsigned src = 0; src < TILES; src++) begin
+      void'(env.send_to(src, TILES - 1 - src, MAX_LEN));
+      sent++;
+    end
+    drain_counted($sformatf("%0d-flit worms across the mesh", MAX_LEN), sent);
+
+    env.random_knobs(1, 1);
+    sent = 0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned src = 0; src < TILES; src++) begin
+        void'(env.send_to(src, TILES - 1 - src, MAX_LEN, 1));
+        void'(env.send_to(src, env.pick_destination(src), $urandom_range(MAX_LEN, 1), 1));
+        sent += 2;
+      end
+    end
+    drain_counted($sformatf("%0d-flit worms with gaps and backpressure", MAX_LEN), sent);
+  endtask
+
+  // Send packets whose len field is MAX_LEN and that carry more beats: each worm is cut after
+  // beat MAX_LEN, answered with ERR_LEN_MISMATCH, and its further beats are dropped
+  task automatic test_long_cut();
+    int unsigned extra     [3] = '{1, 9, 2 * MAX_LEN};
+    int unsigned cut = 0;
+    int unsigned whole = 0;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      env.random_knobs(pass, 1);
+      for (int unsigned src = 0; src < TILES; src++) begin
+        int unsigned dst = TILES - 1 - src;
+        foreach (extra[index]) begin
+          void'(env.send(src, dst % COLS, dst / COLS, MAX_LEN, MAX_LEN + extra[index], pass));
+          cut++;
+        end
+        void'(env.send_to(src, dst, MAX_LEN, pass));
+        whole++;
+      end
+    end
+    env.shuffle_sources();
+    drain($sformatf("%0d-flit headers on longer packets", MAX_LEN));
+    if (env.delivered_count != cut + whole || env.err_count != cut || env.refused_count != 0) begin
+      env.fail($sformatf(
+               "%0d delivered, %0d error responses and %0d refused, expected %0d, %0d and 0",
+               env.delivered_count,
+               env.err_count,
+               env.refused_count,
+               cut + whole,
+               cut
+               ));
+    end
+  endtask
+
+  // Send at the length limit of the build and above it
+  task automatic test_len_limit();
+    int unsigned delivered = 0;
+    int unsigned refused = 0;
+    int unsigned mismatched = 0;
+    env.random_knobs(1, 1);
+    for (int unsigned src = 0; src < TILES; src++) begin
+      int unsigned dst = env.pick_destination(src);
+      void'(env.send_to(src, dst, MAX_LEN, 1));
+      void'(env.send(src, dst % COLS, dst / COLS, MAX_LEN, MAX_LEN - 1));
+      void'(env.send(src, dst % COLS, dst / COLS, MAX_LEN, MAX_LEN + 1));
+      delivered += 3;
+      mismatched += 2;
+      if (MAX_LEN < LEN_LIMIT) begin
+        void'(env.send(src, dst % COLS, dst / COLS, MAX_LEN + 1, MAX_LEN + 1));
+        void'(env.send(src, dst % COLS, dst / COLS, MAX_LEN + 1, 1));
+        void'(env.send(src, dst % COLS, dst / COLS, LEN_LIMIT, 2));
+        refused += 3;
+      end
+      void'(env.send(src, dst % COLS, dst / COLS, 0, 2));
+      refused++;
+    end
+    env.shuffle_sources();
+    drain($sformatf("lengths at and above %0d", MAX_LEN));
+    if (env.delivered_count != delivered || env.refused_count != refused
+        || env.err_count != refused + mismatched) begin
+      env.fail($sformatf(
+               "%0d delivered, %0d refused, %0d error responses, expected %0d, %0d, %0d",
+               env.delivered_count,
+               env.refused_count,
+               env.err_count,
+               delivered,
+               refused,
+               refused + mismatched
+               ));
+    end
+  endtask
+
+  // Read every router's STATUS register and compare it with the tile status output
+  task automatic check_status_windows(string when);
+    int unsigned mismatches = 0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      logic [31:0] value;
+      read_window(tile, WIN_STATUS, value);
+      if (value[0] !== !tile_status[tile].disabled || (value[0] && value[3:1] != '0)) begin
+        mismatches++;
+        env.fail($sformatf(
+                 "%s: router %0d STATUS 0x%08h, tile status disabled %b",
+                 when,
+                 tile,
+                 value,
+                 tile_status[tile].disabled
+                 ));
+      end
+    end
+    $display("cycle %0d: router STATUS compared with the tile status %s, %0d mismatches",
+             env.cycle, when, mismatches);
+  endtask
+
+  // Expect a tile's disabled bit to have risen at the fourth edge after reset, from the fault set
+  function automatic void expect_boot_disabled(int unsigned tile);
+    if (!tile_status[tile].disabled
+        || u_status_monitor.disabled_rise_edge[tile] != BOOT_STATUS_EDGE) begin
+      env.fail($sformatf(
+               "tile %0d: status disabled %b, risen at edge %0d after reset, expected edge %0d",
+               tile,
+               tile_status[tile].disabled,
+               u_status_monitor.disabled_rise_edge[tile],
+               BOOT_STATUS_EDGE
+               ));
+    end
+  endfunction
+
+  // Expect the acknowledge one cycle before the ingress opens, when inj_tready rises
+  function automatic void expect_ack_before_open(int unsigned tile);
+    longint unsigned ack = u_status_monitor.ack_rise_cycle[tile];
+    longint unsigned open = u_status_monitor.paused_fall_cycle[tile];
+    if (open != ack + 1) begin
+      env.fail($sformatf(
+               "tile %0d: retire_ack rose in cycle %0d and status paused fell in cycle %0d",
+               tile,
+               ack,
+               open
+               ));
+    end
+  endfunction
+
+  // Require edges of the tile status bits
+  function automatic void expect_status_edges(int unsigned disabled_rises,
+                                              int unsigned disabled_falls,
+                                              int unsigned paused_rises, int unsigned paused_falls);
+    if (u_status_monitor.disabled_rises < disabled_rises ||
+        u_status_monitor.disabled_falls < disabled_falls ||
+        u_status_monitor.paused_rises < paused_rises || u_status_monitor.paused_falls < paused_falls)
+    begin
+      env.fail($sformatf(
+               "tile status edges below %0d, %0d, %0d and %0d",
+               disabled_rises,
+               disabled_falls,
+               paused_rises,
+               paused_falls
+               ));
+    end
+  endfunction
+
+  // Boot clean, with a fuse and with a held request, and reset between the boots
+  task automatic test_status_boot();
+    int unsigned fused = COLS - 1;
+    int unsigned requesting = TILES - 1;
+    check_status_windows("after a clean boot");
+    env.random_knobs(1, 1);
+    env.queue_uniform(10 * TILES, 4, 1);
+    drain("traffic after a clean boot");
+
+    // Boot with one fuse blown
+    assert_reset(3);
+    harvest[fused]           = 1'b1;
+    env.tile_disabled[fused] = 1'b1;
+    release_reset();
+    wait_boot();
+    expect_boot_disabled(fused);
+    check_status_windows("after a boot with a fuse");
+    env.queue_uniform(10 * TILES, 4, 1);
+    void'(env.send_to(fused, 0, MAX_LEN));
+    void'(env.send_to(0, fused, MAX_LEN));
+    drain("traffic around the harvested tile");
+
+    // Boot with one request held through reset
+    assert_reset(3);
+    harvest[fused]                = 1'b0;
+    env.tile_disabled[fused]      = 1'b0;
+    retire_req[requesting]        = 1'b1;
+    ack_expected[requesting]      = 1'b1;
+    env.tile_disabled[requesting] = 1'b1;
+    release_reset();
+    wait_boot();
+    expect_boot_disabled(requesting);
+    expect_ack_before_open(requesting);
+    check_status_windows("after a boot with a request");
+    env.queue_uniform(10 * TILES, 4, 1);
+    drain("traffic around the retired tile");
+
+    // Reset with no fault held, which clears disabled
+    assert_reset(3);
+    retire_req[requesting]        = 1'b0;
+    ack_expected[requesting]      = 1'b0;
+    env.tile_disabled[requesting] = 1'b0;
+    release_reset();
+    wait_boot();
+    check_status_windows("after a boot without faults");
+    env.queue_uniform(10 * TILES, 4, 1);
+    drain("traffic after the last boot");
+    expect_status_edges(2, 2, 3 * TILES, 4 * TILES);
+  endtask
+
+  // Boot a fault pattern whose formation disables further tiles
+  task automatic test_status_pattern();
+    int unsigned formed = 0;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (pattern.harvest[tile] || pattern.retire[tile]) begin
+        expect_boot_disabled(tile);
+      end else if (env.tile_disabled[tile]) begin
+        formed++;
+        $display("tile %0d: status disabled rose in phase %0d, %0d cycles into it", tile,
+                 u_status_monitor.disabled_rise_phase[tile],
+                 u_status_monitor.disabled_rise_after[tile]);
+      end
+    end
+    if (formed == 0) env.fail($sformatf("pattern %s disables no tile by formation", pattern_name));
+    check_status_windows($sformatf("after pattern %s", pattern_name));
+    test_region_random(300);
+    expect_status_edges(TILES - env.enabled_tiles(), 0, 0, TILES);
+  endtask
+
+  // Retire at run time, then reset with the request held
+  task automatic test_status_retire();
+    int unsigned retired = TILES;
+    int unsigned falls;
+    test_retire_runtime(10 * TILES);
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (retire_req[tile]) retired = tile;
+    end
+    if (retired == TILES) begin
+      env.fail("no tile retired");
+      return;
+    end
+
+    // The retirement is taken as the router enters the first formation of the epoch
+    if (u_status_monitor.disabled_rise_phase[retired] != PHASE_FORM
+        || u_status_monitor.disabled_rise_after[retired] != RETIRE_STATUS_DELAY) begin
+      env.fail($sformatf(
+               "tile %0d: status disabled rose %0d cycles into phase %0d, expected %0d into %0d",
+               retired,
+               u_status_monitor.disabled_rise_after[retired],
+               u_status_monitor.disabled_rise_phase[retired],
+               RETIRE_STATUS_DELAY,
+               PHASE_FORM
+               ));
+    end
+    expect_ack_before_open(retired);
+    check_status_windows("after the retirement");
+
+    // Reset with the request held: disabled falls in reset and rises from the sampled request
+    falls = u_status_monitor.disabled_falls;
+    assert_reset(3);
+    release_reset();
+    wait_boot();
+    if (u_status_monitor.disabled_falls == falls) env.fail("status disabled did not fall in reset");
+    expect_boot_disabled(retired);
+    expect_ack_before_open(retired);
+    check_status_windows("after a reset with the request held");
+    env.random_knobs(1, 1);
+    env.queue_uniform(10 * TILES, 4, 1);
+    drain("traffic after the reset");
+    expect_status_edges(2, 1, 2 * TILES, 3 * TILES);
+  endtask
+
   initial begin
-    env          = new(COLS, ROWS, FLIT_W);
+    env          = new(COLS, ROWS, FLIT_W, MAX_LEN);
     rst_n        = 1'b1;
     harvest      = '0;
     retire_req   = '0;
@@ -2744,8 +3052,8 @@ module tb_noc
     if (!$value$plusargs("EPOCHS=%s", epoch_root)) epoch_root = "";
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("STALL=%d", stall_limit));
-    $display("test %s on %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, watchdog %0d cycles", test_name,
-             COLS, ROWS, FLIT_W, FIFO_DEPTH, watchdog);
+    $display("test %s on %0dx%0d, FLIT_W %0d, FIFO_DEPTH %0d, MAX_LEN %0d, watchdog %0d cycles",
+             test_name, COLS, ROWS, FLIT_W, FIFO_DEPTH, MAX_LEN, watchdog);
     if (pattern_name != "") load_pattern();
     if ($value$plusargs("SCENARIO=%s", scenario_name)) load_scenario();
 
@@ -2782,7 +3090,7 @@ module tb_noc
       "all_disabled": test_all_disabled();
       "pairs_once": test_pairs_once();
       "retire_load": test_retire_load(4);
-      "retire_long": test_retire_load(PACKET_MAX_LEN);
+      "retire_long": test_retire_load(MAX_LEN);
       "retire_reference": test_retire_windows();
       "retire_several": test_retire_windows();
       "retire_mid_epoch": test_retire_mid_epoch();
@@ -2796,6 +3104,12 @@ module tb_noc
       "apb_windows": test_apb_windows();
       "apb_epoch_access": test_apb_epoch_access();
       "apb_counters": test_apb_counters();
+      "long_worms": test_long_worms();
+      "long_cut": test_long_cut();
+      "len_limit": test_len_limit();
+      "status_boot": test_status_boot();
+      "status_pattern": test_status_pattern();
+      "status_retire": test_status_retire();
       "retire_runtime":
       if (RUNTIME_RETIRE) test_retire_runtime(30 * TILES);
       else test_retire_ignored(30 * TILES);
@@ -2811,6 +3125,7 @@ module tb_noc
         "%0d grant checks, %0d of them legal only under moved beads, %0d link flits, %0d cycles",
         u_monitor.checked_hops, u_monitor.moved_bead_hops, u_monitor.link_flits, env.cycle);
     u_bead_monitor.summary();
+    u_status_monitor.summary();
     if (env.errors == 0) begin
       $display("PASS %s", test_name);
     end else begin

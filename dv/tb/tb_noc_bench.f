@@ -4,4 +4,5 @@ tb_tile.sv
 tb_apb.sv
 tb_link_monitor.sv
 tb_bead_monitor.sv
+tb_status_monitor.sv
 tb_noc.sv

@@ -7,7 +7,7 @@ package tb_noc_pkg;
   localparam int unsigned MAX_FLIT_W = 512;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned PACKET_MIN_LEN = 1;
-  localparam int unsigned PACKET_MAX_LEN = 16;
+  localparam int unsigned LEN_LIMIT = (1 << LEN_W) - 1;
   localparam int unsigned ERR_CODES = 8;
   localparam logic [CLASS_W-1:0] RESPONSE_CLASS = '1;
 
@@ -102,6 +102,7 @@ package tb_noc_pkg;
     int unsigned     rows;
     int unsigned     tiles;
     int unsigned     flit_w;
+    int unsigned     max_len;
 
     longint unsigned cycle;
     int unsigned     errors;
@@ -149,11 +150,13 @@ package tb_noc_pkg;
     int unsigned     open_delivered;
     int unsigned     held_refused;
 
-    function new(int unsigned mesh_cols, int unsigned mesh_rows, int unsigned width);
+    function new(int unsigned mesh_cols, int unsigned mesh_rows, int unsigned width,
+                 int unsigned length_limit);
       cols         = mesh_cols;
       rows         = mesh_rows;
       tiles        = mesh_cols * mesh_rows;
       flit_w       = width;
+      max_len      = length_limit;
       next_id      = 1;
       check_grants = 1;
       for (int unsigned tile = 0; tile < MAX_TILES; tile++) begin
@@ -236,7 +239,7 @@ package tb_noc_pkg;
     function void send_bad(int unsigned src);
       int unsigned dst = pick_destination(src);
       int unsigned kind = $urandom_range(5, 0);
-      int unsigned len = $urandom_range(PACKET_MAX_LEN, 2);
+      int unsigned len = $urandom_range(max_len, 2);
 
       // Keep to lengths when the mesh fills the coordinate range
       if (kind == 0 && cols == MAX_COLS) kind = 2;
@@ -248,10 +251,16 @@ package tb_noc_pkg;
             src, $urandom_range(cols - 1, 0), $urandom_range(15, rows), len, $urandom_range(4, 1)
         ));
         2: void'(send(src, dst % cols, dst / cols, 0, $urandom_range(3, 1)));
-        3: void'(send(src, dst % cols, dst / cols, $urandom_range(31, 17), $urandom_range(20, 1)));
+        3: begin
+          // Fall back to length 0 when the field holds no length above the limit
+          int unsigned too_long = (max_len < LEN_LIMIT) ? $urandom_range(
+              LEN_LIMIT, max_len + 1
+          ) : 0;
+          void'(send(src, dst % cols, dst / cols, too_long, $urandom_range(20, 1)));
+        end
         4: void'(send(src, dst % cols, dst / cols, len, $urandom_range(len - 1, 1)));
         default: begin
-          len = $urandom_range(PACKET_MAX_LEN, 1);
+          len = $urandom_range(max_len, 1);
           void'(send(src, dst % cols, dst / cols, len, $urandom_range(len + 24, len + 1)));
         end
       endcase
@@ -263,7 +272,7 @@ package tb_noc_pkg;
         if (chance(bad_pct)) begin
           send_bad(src);
         end else begin
-          void'(send_to(src, pick_destination(src), $urandom_range(PACKET_MAX_LEN, 1), inner_gaps));
+          void'(send_to(src, pick_destination(src), $urandom_range(max_len, 1), inner_gaps));
         end
       end
     endfunction
@@ -330,8 +339,7 @@ package tb_noc_pkg;
       response.code = ERR_NONE;
       if (tile_disabled[tile]) begin
         response.code = ERR_SRC_DISABLED;
-      end else if (int'(packet.head.len) < PACKET_MIN_LEN ||
-                   int'(packet.head.len) > PACKET_MAX_LEN) begin
+      end else if (int'(packet.head.len) < PACKET_MIN_LEN || int'(packet.head.len) > max_len) begin
         response.code = ERR_LEN_INVALID;
       end else if (int'(packet.head.dst.x) >= cols || int'(packet.head.dst.y) >= rows) begin
         response.code = ERR_DST_OUTSIDE;

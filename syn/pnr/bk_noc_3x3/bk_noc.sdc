@@ -18,7 +18,7 @@ set tile_out_min [expr {-$tile_in_min}]
 set tile_inputs [get_ports {inj_tvalid_i* inj_tdata_i* inj_tlast_i* ej_tready_i* err_ready_i*
   harvest_i* retire_req_i* paddr_i* psel_i penable_i pwrite_i pwdata_i* pstrb_i* pprot_i*}]
 set tile_outputs [get_ports {inj_tready_o* ej_tvalid_o* ej_tdata_o* ej_tlast_o* err_valid_o*
-  err_data_o* retire_ack_o* prdata_o* pready_o pslverr_o}]
+  err_data_o* retire_ack_o* tile_status_o* prdata_o* pready_o pslverr_o}]
 
 set_input_delay -clock clk -max $tile_in_max $tile_inputs
 set_input_delay -clock clk -min $tile_in_min $tile_inputs

@@ -39,7 +39,7 @@ set link_outputs [get_ports {link_out_ctl_o* link_out_data_o* credit_out_o* side
 set tile_inputs [get_ports {inj_tvalid_i inj_tdata_i* inj_tlast_i ej_tready_i
   err_ready_i harvest_i retire_req_i}]
 set tile_outputs [get_ports {inj_tready_o ej_tvalid_o ej_tdata_o* ej_tlast_o err_valid_o
-  err_data_o* retire_ack_o}]
+  err_data_o* retire_ack_o tile_status_o*}]
 
 set_input_delay -clock clk -max $link_in_max $link_inputs
 set_input_delay -clock clk -min $link_in_min $link_inputs
