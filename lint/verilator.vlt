@@ -12,3 +12,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/bk_rst_sync.sv" -match "*sync_q*"
 // Linting bk_router alone leaves the package constants of the mesh top and
 // the root unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"
+
+// Linting one build of the AXI top leaves constants of the interface package
+// unused (register offsets read by software only, limits of other builds).
+lint_off -rule UNUSEDPARAM -file "*rtl/bk_axi_pkg.sv"
