@@ -1,0 +1,1521 @@
+// NI target unit testbench
+
+module tb_ni_tgt;
+  import bk_pkg::*;
+  import bk_axi_pkg::*;
+
+  parameter int unsigned DATA_W = 256;
+  parameter int unsigned FLIT_W = 288;
+  parameter int unsigned ADDR_W = 40;
+  parameter int unsigned ID_W = 6;
+  parameter int unsigned TGT_SLOTS = 16;
+  parameter int unsigned TGT_READ_BLOCKS = 4;
+
+  localparam int unsigned EXT_ID_W = EXT_ID_PREFIX_W + ID_W;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned HEAD_FLITS = req_header_flits(FLIT_W);
+  localparam int unsigned MAX_SIZE = $clog2(STRB_W);
+  localparam coord_t HOME = '{y: 4'd2, x: 4'd3};
+  localparam int unsigned MAX_REPORTS = 30;
+  localparam int unsigned CYCLE_LIMIT = 2_000_000;
+
+  // Performance figures of the specification
+  localparam int unsigned LATENCY_BOUND = 4;
+  localparam real BANDWIDTH_BOUND = 0.85;
+
+  typedef logic [DATA_W-1:0] data_t;
+  typedef logic [STRB_W-1:0] strb_t;
+  typedef logic [FLIT_W-1:0] flit_t;
+  typedef logic [EXT_ID_W-1:0] ext_id_t;
+
+  typedef enum int {
+    ANSWER_NONE,
+    ANSWER_SLAVE,
+    ANSWER_TIMEOUT,
+    ANSWER_ISOLATED
+  } answer_e;
+
+  typedef enum int {
+    ORDER_RANDOM,
+    ORDER_EXTREME
+  } r_order_e;
+
+  class request_c;
+    int unsigned              number;
+    coord_t                   src;
+    logic        [  ID_W-1:0] id;
+    ni_tag_t                  tag;
+    bit                       write;
+    logic        [ADDR_W-1:0] addr;
+    int unsigned              beats;
+    logic        [       2:0] size;
+    axi_burst_e               burst;
+    bit                       lock;
+    logic        [       3:0] cache;
+    logic        [       2:0] prot;
+    logic        [       3:0] qos;
+    logic        [       3:0] region;
+    data_t                    wdata        [$];
+    strb_t                    wstrb        [$];
+    // Progress seen by the testbench
+    bit                       iso;
+    int unsigned              take_cycle;
+    int unsigned              take_ticks;
+    bit                       issued;
+    data_t                    rdata        [$];
+    axi_resp_e                rresp        [$];
+    int unsigned              w_count;
+    bit                       w_zero;
+    bit                       w_done;
+    bit                       slave_done;
+    int unsigned              done_cycle;
+    int unsigned              answer_cycle;
+    axi_resp_e                bresp;
+    answer_e                  answer;
+
+    function ext_id_t ext_id();
+      return {src, id};
+    endfunction
+  endclass
+
+  // Open slave-side transaction
+  class slave_entry_c;
+    request_c    request;
+    int unsigned ready_cycle;
+  endclass
+
+  logic                          clk;
+  logic                          rst_n;
+  logic                          req_ej_tvalid;
+  logic                          req_ej_tready;
+  flit_t                         req_ej_tdata;
+  logic                          req_ej_tlast;
+  logic                          m_awvalid;
+  logic                          m_awready;
+  ext_id_t                       m_awid;
+  logic       [      ADDR_W-1:0] m_awaddr;
+  logic       [   AXI_LEN_W-1:0] m_awlen;
+  logic       [  AXI_SIZE_W-1:0] m_awsize;
+  logic       [ AXI_BURST_W-1:0] m_awburst;
+  logic                          m_awlock;
+  logic       [ AXI_CACHE_W-1:0] m_awcache;
+  logic       [  AXI_PROT_W-1:0] m_awprot;
+  logic       [   AXI_QOS_W-1:0] m_awqos;
+  logic       [AXI_REGION_W-1:0] m_awregion;
+  logic                          m_wvalid;
+  logic                          m_wready;
+  data_t                         m_wdata;
+  strb_t                         m_wstrb;
+  logic                          m_wlast;
+  logic                          m_bvalid;
+  logic                          m_bready;
+  ext_id_t                       m_bid;
+  logic       [  AXI_RESP_W-1:0] m_bresp;
+  logic                          m_arvalid;
+  logic                          m_arready;
+  ext_id_t                       m_arid;
+  logic       [      ADDR_W-1:0] m_araddr;
+  logic       [   AXI_LEN_W-1:0] m_arlen;
+  logic       [  AXI_SIZE_W-1:0] m_arsize;
+  logic       [ AXI_BURST_W-1:0] m_arburst;
+  logic                          m_arlock;
+  logic       [ AXI_CACHE_W-1:0] m_arcache;
+  logic       [  AXI_PROT_W-1:0] m_arprot;
+  logic       [   AXI_QOS_W-1:0] m_arqos;
+  logic       [AXI_REGION_W-1:0] m_arregion;
+  logic                          m_rvalid;
+  logic                          m_rready;
+  ext_id_t                       m_rid;
+  data_t                         m_rdata;
+  logic       [  AXI_RESP_W-1:0] m_rresp;
+  logic                          m_rlast;
+  logic                          rsp_inj_tvalid;
+  logic                          rsp_inj_tready;
+  flit_t                         rsp_inj_tdata;
+  logic                          rsp_inj_tlast;
+  logic                          rsp_err_valid;
+  logic                          rsp_err_ready;
+  err_resp_t                     rsp_err_data;
+  logic                          tick;
+  logic                          paused;
+  logic       [            15:0] timeout;
+  logic                          isolated;
+  logic                          isolate;
+  iso_cause_e                    isolate_cause;
+  logic                          timeout_event;
+  logic                          late_drop;
+  logic                          isolated_request;
+  logic                          refusal;
+  logic                          idle;
+
+  bk_ni_tgt #(
+    .DATA_W         (DATA_W),
+    .FLIT_W         (FLIT_W),
+    .ADDR_W         (ADDR_W),
+    .ID_W           (ID_W),
+    .TGT_SLOTS      (TGT_SLOTS),
+    .TGT_READ_BLOCKS(TGT_READ_BLOCKS)
+  ) u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .coord_i           (HOME),
+    .req_ej_tvalid_i   (req_ej_tvalid),
+    .req_ej_tready_o   (req_ej_tready),
+    .req_ej_tdata_i    (req_ej_tdata),
+    .req_ej_tlast_i    (req_ej_tlast),
+    .m_awvalid_o       (m_awvalid),
+    .m_awready_i       (m_awready),
+    .m_awid_o          (m_awid),
+    .m_awaddr_o        (m_awaddr),
+    .m_awlen_o         (m_awlen),
+    .m_awsize_o        (m_awsize),
+    .m_awburst_o       (m_awburst),
+    .m_awlock_o        (m_awlock),
+    .m_awcache_o       (m_awcache),
+    .m_awprot_o        (m_awprot),
+    .m_awqos_o         (m_awqos),
+    .m_awregion_o      (m_awregion),
+    .m_wvalid_o        (m_wvalid),
+    .m_wready_i        (m_wready),
+    .m_wdata_o         (m_wdata),
+    .m_wstrb_o         (m_wstrb),
+    .m_wlast_o         (m_wlast),
+    .m_bvalid_i        (m_bvalid),
+    .m_bready_o        (m_bready),
+    .m_bid_i           (m_bid),
+    .m_bresp_i         (m_bresp),
+    .m_arvalid_o       (m_arvalid),
+    .m_arready_i       (m_arready),
+    .m_arid_o          (m_arid),
+    .m_araddr_o        (m_araddr),
+    .m_arlen_o         (m_arlen),
+    .m_arsize_o        (m_arsize),
+    .m_arburst_o       (m_arburst),
+    .m_arlock_o        (m_arlock),
+    .m_arcache_o       (m_arcache),
+    .m_arprot_o        (m_arprot),
+    .m_arqos_o         (m_arqos),
+    .m_arregion_o      (m_arregion),
+    .m_rvalid_i        (m_rvalid),
+    .m_rready_o        (m_rready),
+    .m_rid_i           (m_rid),
+    .m_rdata_i         (m_rdata),
+    .m_rresp_i         (m_rresp),
+    .m_rlast_i         (m_rlast),
+    .rsp_inj_tvalid_o  (rsp_inj_tvalid),
+    .rsp_inj_tready_i  (rsp_inj_tready),
+    .rsp_inj_tdata_o   (rsp_inj_tdata),
+    .rsp_inj_tlast_o   (rsp_inj_tlast),
+    .rsp_err_valid_i   (rsp_err_valid),
+    .rsp_err_ready_o   (rsp_err_ready),
+    .rsp_err_data_i    (rsp_err_data),
+    .tick_i            (tick),
+    .paused_i          (paused),
+    .timeout_i         (timeout),
+    .isolated_i        (isolated),
+    .isolate_o         (isolate),
+    .isolate_cause_o   (isolate_cause),
+    .timeout_o         (timeout_event),
+    .late_drop_o       (late_drop),
+    .isolated_request_o(isolated_request),
+    .refusal_o         (refusal),
+    .idle_o            (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ---------------------------------------------------------------------------
+  // Knobs of the running test
+
+  int unsigned  cycle;
+  int unsigned  errors;
+  string        test_name;
+  int unsigned  ej_gap_percent;
+  int unsigned  ar_ready_percent;
+  int unsigned  aw_ready_percent;
+  int unsigned  w_ready_percent;
+  int unsigned  rsp_ready_percent;
+  int unsigned  r_gap_percent;
+  int unsigned  r_delay_max;
+  int unsigned  b_delay_max;
+  r_order_e     r_order;
+  int unsigned  extreme_ids;
+  bit           mute_reads;
+  int unsigned  mute_from_beat;
+  bit           mute_writes;
+  bit           ar_stuck;
+  bit           aw_stuck;
+  int           w_stall_after;
+  bit           w_zero_allowed;
+  bit           timeouts_on;
+  bit           slave_errors;
+  int unsigned  prescale;
+  int unsigned  err_percent;
+
+  // Results of the running test
+  int unsigned  unpaused_ticks;
+  int unsigned  taken;
+  int unsigned  answered;
+  int unsigned  count_slave;
+  int unsigned  count_timeout;
+  int unsigned  count_isolated;
+  int unsigned  events_timeout;
+  int unsigned  events_late;
+  int unsigned  events_isolated;
+  int unsigned  events_refusal;
+  int unsigned  echoes_sent;
+  int unsigned  isolate_pulses;
+  iso_cause_e   first_cause;
+  int unsigned  w_beats_total;
+  int unsigned  r_flits_total;
+  int unsigned  checked_transfers;
+  int unsigned  checked_packets;
+  int unsigned  last_head_take_cycle;
+  int unsigned  last_ar_valid_cycle;
+  int unsigned  last_aw_valid_cycle;
+  int unsigned  last_answer_cycle;
+  int unsigned  last_rsp_head_cycle;
+  int unsigned  last_timeout_cycle;
+
+  // Queues of the reference
+  request_c     send_q               [$];
+  request_c     read_issue_q         [$];
+  request_c     write_issue_q        [$];
+  request_c     w_expect_q           [$];
+  request_c     live                 [int];
+  slave_entry_c rd_open              [$];
+  slave_entry_c wr_open              [$];
+  slave_entry_c b_open               [$];
+  int unsigned  next_number;
+  int unsigned  next_addr;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("FAIL %s cycle %0d: %s", test_name, cycle, message);
+  endfunction
+
+  function automatic data_t random_data();
+    data_t value;
+    for (int i = 0; i < DATA_W; i += 32) value[i+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic strb_t random_strb();
+    strb_t value;
+    for (int i = 0; i < STRB_W; i += 32) value[i+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int key_of(coord_t src, ni_tag_t tag);
+    return int'({src, tag});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request packets
+
+  function automatic request_c make_request(bit write, coord_t src, int unsigned id);
+    request_c    r;
+    int unsigned pick;
+    int unsigned offset;
+    r       = new();
+    r.write = write;
+    r.src   = src;
+    r.id    = ID_W'(id);
+    pick    = $urandom_range(99, 0);
+    r.size  = 3'($urandom_range(MAX_SIZE, 0));
+    r.lock  = $urandom_range(99, 0) < 10;
+    if (r.lock) begin
+      r.burst = BURST_INCR;
+      r.beats = 1 << $urandom_range(4, 0);
+      while (r.beats * (1 << r.size) > 128) r.beats = r.beats / 2;
+      if (r.beats == 0) r.beats = 1;
+    end else if (pick < 60) begin
+      r.burst = BURST_INCR;
+      r.beats = $urandom_range(16, 1);
+    end else if (pick < 80) begin
+      r.burst = BURST_FIXED;
+      r.beats = $urandom_range(16, 1);
+    end else begin
+      r.burst = BURST_WRAP;
+      r.beats = 2 << $urandom_range(3, 0);
+    end
+    offset = $urandom_range(4095, 0);
+    if (r.burst == BURST_WRAP || r.lock) offset = offset & ~((1 << r.size) - 1);
+    if (r.burst == BURST_INCR && !r.lock) begin
+      offset = offset & ~((1 << r.size) - 1);
+      if (offset + r.beats * (1 << r.size) > 4096) offset = 4096 - r.beats * (1 << r.size);
+      offset = offset + $urandom_range((1 << r.size) - 1, 0);
+      if (offset >= 4096) offset = 4095;
+    end
+    r.addr = ADDR_W'({next_addr, 12'(offset)});
+    next_addr++;
+    r.cache  = 4'($urandom);
+    r.prot   = 3'($urandom);
+    r.qos    = 4'($urandom);
+    r.region = 4'($urandom);
+    do begin
+      r.tag.kind  = write ? KIND_WRITE : KIND_READ;
+      r.tag.slot  = SLOT_W'($urandom);
+      r.tag.chunk = CHUNK_W'($urandom);
+      r.tag.gen   = 1'($urandom);
+    end while (live.exists(
+        key_of(src, r.tag)
+    ));
+    if (write) begin
+      for (int b = 0; b < r.beats; b++) begin
+        r.wdata.push_back(random_data());
+        r.wstrb.push_back(random_strb());
+      end
+    end
+    r.number                 = next_number++;
+    r.answer                 = ANSWER_NONE;
+    live[key_of(src, r.tag)] = r;
+    return r;
+  endfunction
+
+  function automatic void pack(request_c r, ref flit_t flits[$]);
+    logic      [HEAD_FLITS*FLIT_W-1:0] header;
+    head_t                             head;
+    req_attr_t                         attr;
+    head = tag_head(HOME, r.src, r.tag, LEN_W'(HEAD_FLITS + (r.write ? r.beats : 0)));
+    attr = '0;
+    attr.addr = MAX_ADDR_W'(r.addr);
+    attr.id = MAX_ID_W'(r.id);
+    attr.beats = BEAT_W'(r.beats - 1);
+    attr.size = r.size;
+    attr.burst = r.burst;
+    attr.lock = r.lock;
+    attr.cache = r.cache;
+    attr.prot = r.prot;
+    attr.qos = r.qos;
+    attr.region = r.region;
+    header = '0;
+    header[HEAD_W-1:0] = head;
+    header[HEAD_W+:$bits(req_attr_t)] = attr;
+    flits.delete();
+    for (int i = 0; i < HEAD_FLITS; i++) flits.push_back(header[i*FLIT_W+:FLIT_W]);
+    if (r.write) begin
+      for (int b = 0; b < r.beats; b++) flits.push_back(FLIT_W'({r.wstrb[b], r.wdata[b]}));
+    end
+  endfunction
+
+  // Queue a request to the target
+  task automatic send(request_c r);
+    send_q.push_back(r);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request mesh ejection
+
+  request_c    ej_request;
+  flit_t       ej_flits   [$];
+  int unsigned ej_index;
+  bit          in_packet;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_ej_tvalid <= 1'b0;
+      req_ej_tdata  <= '0;
+      req_ej_tlast  <= 1'b0;
+      ej_request = null;
+      in_packet  = 1'b0;
+    end else begin
+      if (req_ej_tvalid && req_ej_tready) begin
+        if (ej_index == 0) begin
+          ej_request.iso        = isolated;
+          ej_request.take_cycle = cycle;
+          ej_request.take_ticks = unpaused_ticks;
+          last_head_take_cycle  = cycle;
+          taken++;
+          if (!ej_request.iso) begin
+            if (ej_request.write) begin
+              write_issue_q.push_back(ej_request);
+              w_expect_q.push_back(ej_request);
+            end else begin
+              read_issue_q.push_back(ej_request);
+            end
+          end
+        end
+        in_packet = !req_ej_tlast;
+        if (req_ej_tlast != (ej_index == ej_flits.size() - 1))
+          fail("tlast misplaced by the driver");
+        ej_index++;
+        if (ej_index == ej_flits.size()) ej_request = null;
+      end
+
+      if (ej_request == null && send_q.size() > 0) begin
+        ej_request = send_q.pop_front();
+        pack(ej_request, ej_flits);
+        ej_index = 0;
+      end
+
+      // Hold a beat until taken; insert gaps only before raising valid
+      if (ej_request != null) begin
+        if (req_ej_tvalid && !req_ej_tready) begin
+          req_ej_tvalid <= 1'b1;
+        end else begin
+          req_ej_tvalid <= $urandom_range(99, 0) >= ej_gap_percent;
+        end
+        req_ej_tdata <= ej_flits[ej_index];
+        req_ej_tlast <= ej_index == ej_flits.size() - 1;
+      end else begin
+        req_ej_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slave: AR and AW
+
+  function automatic void check_attr(
+      string channel, request_c r, ext_id_t id, logic [ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+      logic [2:0] size, logic [1:0] burst, logic lock, logic [3:0] cache, logic [2:0] prot,
+      logic [3:0] qos, logic [3:0] region);
+    checked_transfers++;
+    if (id !== r.ext_id() || addr !== r.addr || len !== AXI_LEN_W'(r.beats - 1)
+        || size !== r.size || burst !== r.burst || lock !== r.lock || cache !== r.cache
+        || prot !== r.prot || qos !== r.qos || region !== r.region) begin
+      fail($sformatf(
+           "%s of request %0d: id %h addr %h len %0d size %0d burst %0d lock %0d, expected %h %h %0d %0d %0d %0d",
+           channel,
+           r.number,
+           id,
+           addr,
+           len,
+           size,
+           burst,
+           lock,
+           r.ext_id(),
+           r.addr,
+           r.beats - 1,
+           r.size,
+           r.burst,
+           r.lock
+           ));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_arready <= 1'b0;
+      m_awready <= 1'b0;
+    end else begin
+      if (m_arvalid && m_arready) begin
+        if (read_issue_q.size() == 0) begin
+          fail("AR without a read request waiting");
+        end else begin
+          slave_entry_c e;
+          request_c     r;
+          r = read_issue_q.pop_front();
+          check_attr("AR", r, m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arlock, m_arcache,
+                     m_arprot, m_arqos, m_arregion);
+          r.issued      = 1'b1;
+          e             = new();
+          e.request     = r;
+          e.ready_cycle = cycle + $urandom_range(r_delay_max, 0);
+          rd_open.push_back(e);
+        end
+      end
+      if (m_awvalid && m_awready) begin
+        if (write_issue_q.size() == 0) begin
+          fail("AW without a write request waiting");
+        end else begin
+          slave_entry_c e;
+          request_c     r;
+          r = write_issue_q.pop_front();
+          check_attr("AW", r, m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache,
+                     m_awprot, m_awqos, m_awregion);
+          r.issued  = 1'b1;
+          e         = new();
+          e.request = r;
+          wr_open.push_back(e);
+        end
+      end
+      m_arready <= !ar_stuck && $urandom_range(99, 0) < ar_ready_percent;
+      m_awready <= !aw_stuck && $urandom_range(99, 0) < aw_ready_percent;
+    end
+  end
+
+  // Track AR and AW valid for the latency figure
+  logic ar_valid_before;
+  logic aw_valid_before;
+
+  always @(posedge clk) begin
+    if (m_arvalid && !ar_valid_before) last_ar_valid_cycle = cycle;
+    if (m_awvalid && !aw_valid_before) last_aw_valid_cycle = cycle;
+    ar_valid_before = m_arvalid;
+    aw_valid_before = m_awvalid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slave: W and B
+
+  int unsigned w_seen;
+  bit          w_stalled;
+
+  // Queue the B of a write whose AW and W are both complete, in AW order
+  function automatic void b_schedule();
+    while (wr_open.size() > 0 && wr_open[0].request.w_done) begin
+      slave_entry_c e;
+      e             = wr_open.pop_front();
+      e.ready_cycle = cycle + $urandom_range(b_delay_max, 0);
+      b_open.push_back(e);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_wready <= 1'b0;
+      w_seen    = 0;
+      w_stalled = 1'b0;
+    end else begin
+      if (m_wvalid && m_wready) begin
+        w_beats_total++;
+        w_seen++;
+        if (w_expect_q.size() == 0) begin
+          fail("W beat without a write request");
+        end else begin
+          request_c    r;
+          int unsigned b;
+          r = w_expect_q[0];
+          b = r.w_count;
+          checked_transfers++;
+          if (m_wstrb == '0 && m_wdata == '0 && w_zero_allowed) begin
+            r.w_zero = 1'b1;
+          end else if (r.w_zero) begin
+            fail($sformatf(
+                 "W beat %0d of request %0d with strobes after a beat without", b, r.number));
+          end else if (m_wdata !== r.wdata[b] || m_wstrb !== r.wstrb[b]) begin
+            fail($sformatf("W beat %0d of request %0d: data or strobes differ", b, r.number));
+          end
+          if (m_wlast !== (b == r.beats - 1)) begin
+            fail($sformatf(
+                 "WLAST %0d on beat %0d of %0d, request %0d", m_wlast, b, r.beats, r.number));
+          end
+          r.w_count++;
+          if (r.w_count == r.beats) begin
+            r.w_done = 1'b1;
+            void'(w_expect_q.pop_front());
+          end
+        end
+      end
+      b_schedule();
+      if (w_stall_after >= 0 && w_seen >= w_stall_after) w_stalled = 1'b1;
+      m_wready <= !w_stalled && $urandom_range(99, 0) < w_ready_percent;
+    end
+  end
+
+  // Answer B per ID in AW order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_bvalid <= 1'b0;
+      m_bid    <= '0;
+      m_bresp  <= '0;
+    end else begin
+      if (m_bvalid && m_bready) begin
+        request_c r;
+        r = b_open[0].request;
+        for (int i = 0; i < b_open.size(); i++) begin
+          if (b_open[i].request.ext_id() == m_bid) begin
+            r = b_open[i].request;
+            b_open.delete(i);
+            break;
+          end
+        end
+        r.slave_done = 1'b1;
+        r.done_cycle = cycle;
+        r.bresp      = axi_resp_e'(m_bresp);
+      end
+      if (!m_bvalid || m_bready) begin
+        int choice[       $];
+        bit seen  [ext_id_t];
+        choice.delete();
+        seen.delete();
+        m_bvalid <= 1'b0;
+        for (int i = 0; i < b_open.size(); i++) begin
+          ext_id_t id;
+          id = b_open[i].request.ext_id();
+          if (seen.exists(id)) continue;
+          seen[id] = 1'b1;
+          if (!mute_writes && b_open[i].ready_cycle <= cycle) choice.push_back(i);
+        end
+        if (choice.size() > 0) begin
+          request_c r;
+          r = b_open[choice[$urandom_range(choice.size()-1, 0)]].request;
+          m_bvalid <= 1'b1;
+          m_bid    <= r.ext_id();
+          if (r.lock && $urandom_range(1, 0)) m_bresp <= RESP_EXOKAY;
+          else if (slave_errors && $urandom_range(9, 0) == 0) m_bresp <= RESP_SLVERR;
+          else m_bresp <= RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slave: R, interleaved across IDs
+
+  ext_id_t     plan_q        [$];
+  int unsigned r_idle_cycles;
+  int unsigned rd_count_last;
+
+  // Head entry of each ID that may send now
+  function automatic void r_candidates(ref int choice[$]);
+    bit seen[ext_id_t];
+    choice.delete();
+    for (int i = 0; i < rd_open.size(); i++) begin
+      ext_id_t id;
+      id = rd_open[i].request.ext_id();
+      if (seen.exists(id)) continue;
+      seen[id] = 1'b1;
+      if ((!mute_reads || rd_open[i].request.rdata.size() < mute_from_beat)
+          && rd_open[i].ready_cycle <= cycle) begin
+        choice.push_back(i);
+      end
+    end
+  endfunction
+
+  function automatic int head_of(ext_id_t id);
+    for (int i = 0; i < rd_open.size(); i++) begin
+      if (rd_open[i].request.ext_id() == id) return i;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_rvalid <= 1'b0;
+      m_rid    <= '0;
+      m_rdata  <= '0;
+      m_rresp  <= '0;
+      m_rlast  <= 1'b0;
+      plan_q.delete();
+      r_idle_cycles = 0;
+    end else begin
+      if (m_rvalid && m_rready) begin
+        int       i;
+        request_c r;
+        i = head_of(m_rid);
+        r = rd_open[i].request;
+        r.rdata.push_back(m_rdata);
+        r.rresp.push_back(axi_resp_e'(m_rresp));
+        if (m_rlast) begin
+          r.slave_done = 1'b1;
+          r.done_cycle = cycle;
+          rd_open.delete(i);
+        end
+      end
+      if (!m_rvalid || m_rready) begin
+        int choice[$];
+        int pick;
+        m_rvalid <= 1'b0;
+        r_candidates(choice);
+        pick = -1;
+        if (r_order == ORDER_RANDOM) begin
+          if (choice.size() > 0 && $urandom_range(99, 0) >= r_gap_percent) begin
+            pick = choice[$urandom_range(choice.size()-1, 0)];
+          end
+        end else begin
+          // Plan one beat of every open ID, then the rest of each, both in random order
+          if (rd_open.size() != rd_count_last) r_idle_cycles = 0;
+          else r_idle_cycles++;
+          rd_count_last = rd_open.size();
+          if (plan_q.size() == 0 && choice.size() > 0
+              && (choice.size() >= extreme_ids || r_idle_cycles > 24)) begin
+            choice.shuffle();
+            foreach (choice[c]) plan_q.push_back(rd_open[choice[c]].request.ext_id());
+            choice.shuffle();
+            foreach (choice[c]) begin
+              request_c r;
+              r = rd_open[choice[c]].request;
+              for (int b = 1; b < r.beats; b++) plan_q.push_back(r.ext_id());
+            end
+          end
+          if (plan_q.size() > 0) pick = head_of(plan_q.pop_front());
+        end
+        if (pick >= 0) begin
+          request_c    r;
+          int unsigned b;
+          r = rd_open[pick].request;
+          b = r.rdata.size();
+          m_rvalid <= 1'b1;
+          m_rid    <= r.ext_id();
+          m_rdata  <= random_data();
+          if (r.lock && $urandom_range(1, 0)) m_rresp <= RESP_EXOKAY;
+          else if (slave_errors && $urandom_range(9, 0) == 0) m_rresp <= RESP_SLVERR;
+          else m_rresp <= RESP_OKAY;
+          m_rlast <= b == r.beats - 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response mesh injection
+
+  flit_t       rsp_flits       [$];
+  int unsigned rsp_offer_cycle;
+  bit          rsp_offered;
+
+  function automatic void check_packet();
+    head_t       head;
+    ni_tag_t     tag;
+    request_c    r;
+    int          key;
+    int unsigned prefix;
+    int unsigned tail_errors;
+    checked_packets++;
+    head = head_t'(rsp_flits[0][HEAD_W-1:0]);
+    tag  = head_tag(head);
+    key  = key_of(head.dst, tag);
+    if (head.src !== HOME) fail($sformatf("response src %h", head.src));
+    if (int'(head.len) != rsp_flits.size()) begin
+      fail($sformatf("response len %0d, %0d flits", head.len, rsp_flits.size()));
+    end
+    if (!live.exists(key)) begin
+      fail($sformatf("response for no request: dst %h tag %h", head.dst, tag));
+      return;
+    end
+    r = live[key];
+    live.delete(key);
+    answered++;
+    r.answer_cycle    = rsp_offer_cycle;
+    last_answer_cycle = cycle;
+    if (r.write) begin
+      axi_resp_e bresp;
+      bresp = axi_resp_e'(rsp_flits[0][HEAD_W+:AXI_RESP_W]);
+      if (rsp_flits.size() != 1) fail("B packet longer than one flit");
+      if (rsp_flits[0][FLIT_W-1:HEAD_W+AXI_RESP_W] != '0) fail("B packet with unused bits set");
+      if (r.iso) begin
+        r.answer = ANSWER_ISOLATED;
+        if (bresp != RESP_SLVERR)
+          fail($sformatf("isolated write %0d answered %0d", r.number, bresp));
+      end else if (r.slave_done && r.done_cycle < rsp_offer_cycle && bresp == r.bresp
+                   && !(timeouts_on && bresp == RESP_SLVERR)) begin
+        r.answer = ANSWER_SLAVE;
+      end else if (timeouts_on && bresp == RESP_SLVERR) begin
+        r.answer = ANSWER_TIMEOUT;
+      end else begin
+        fail($sformatf(
+             "write %0d answered %0d, slave %0s %0d",
+             r.number,
+             bresp,
+             r.slave_done ? "gave" : "not yet",
+             r.bresp
+             ));
+      end
+    end else begin
+      if (rsp_flits.size() != r.beats + 1) begin
+        fail($sformatf("read %0d answered with %0d flits", r.number, rsp_flits.size()));
+        return;
+      end
+      if (rsp_flits[0][FLIT_W-1:HEAD_W] != '0) fail("read header with unused bits set");
+      prefix = 0;
+      while (prefix < r.beats && prefix < r.rdata.size()
+             && rsp_flits[prefix+1] == FLIT_W'({r.rresp[prefix], r.rdata[prefix]})) begin
+        prefix++;
+      end
+      tail_errors = 0;
+      for (int b = prefix; b < r.beats; b++) begin
+        if (rsp_flits[b+1] != FLIT_W'({RESP_SLVERR, DATA_W'(0)})) tail_errors++;
+      end
+      if (tail_errors != 0) begin
+        fail($sformatf(
+             "read %0d: %0d beats after beat %0d neither the slave's nor SLVERR",
+             r.number,
+             tail_errors,
+             prefix
+             ));
+      end else if (r.iso) begin
+        r.answer = ANSWER_ISOLATED;
+        if (prefix != 0) fail($sformatf("isolated read %0d carries slave data", r.number));
+      end else if (prefix == r.beats) begin
+        r.answer = ANSWER_SLAVE;
+        if (!(r.slave_done && r.done_cycle < rsp_offer_cycle)) begin
+          fail($sformatf("read %0d offered before its last beat", r.number));
+        end
+      end else if (timeouts_on) begin
+        r.answer = ANSWER_TIMEOUT;
+      end else begin
+        fail($sformatf("read %0d: beat %0d differs from the slave's", r.number, prefix));
+      end
+    end
+    unique case (r.answer)
+      ANSWER_SLAVE:    count_slave++;
+      ANSWER_TIMEOUT: begin
+        count_timeout++;
+        if (unpaused_ticks - r.take_ticks < timeout) begin
+          fail($sformatf(
+               "request %0d timed out after %0d ticks, timeout %0d",
+               r.number,
+               unpaused_ticks - r.take_ticks,
+               timeout
+               ));
+        end
+      end
+      ANSWER_ISOLATED: count_isolated++;
+      default:         ;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_inj_tready <= 1'b0;
+      rsp_flits.delete();
+      rsp_offered = 1'b0;
+    end else begin
+      if (rsp_inj_tvalid && rsp_flits.size() == 0 && !rsp_offered) begin
+        rsp_offered         = 1'b1;
+        rsp_offer_cycle     = cycle;
+        last_rsp_head_cycle = cycle;
+      end
+      if (rsp_inj_tvalid && rsp_inj_tready) begin
+        rsp_flits.push_back(rsp_inj_tdata);
+        if (rsp_flits.size() > 1) r_flits_total++;
+        if (rsp_inj_tlast) begin
+          check_packet();
+          rsp_flits.delete();
+          rsp_offered = 1'b0;
+        end
+      end
+      rsp_inj_tready <= $urandom_range(99, 0) < rsp_ready_percent;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ticks, isolation state, echoes and events
+
+  int unsigned tick_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick <= 1'b0;
+      tick_count = 0;
+      isolated <= 1'b0;
+    end else begin
+      tick_count = tick_count >= prescale ? 0 : tick_count + 1;
+      tick <= tick_count == 0;
+      if (isolate) begin
+        if (isolate_pulses == 0) first_cause = isolate_cause;
+        isolate_pulses++;
+        isolated <= 1'b1;
+      end
+      if (timeout_event) begin
+        events_timeout++;
+        last_timeout_cycle = cycle;
+      end
+      if (late_drop) events_late++;
+      if (isolated_request) events_isolated++;
+      if (refusal) events_refusal++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_err_valid <= 1'b0;
+      rsp_err_data  <= '0;
+    end else begin
+      if (rsp_err_valid && rsp_err_ready) echoes_sent++;
+      if (!rsp_err_valid || rsp_err_ready) begin
+        rsp_err_valid <= $urandom_range(999, 0) < err_percent;
+        rsp_err_data  <= '{code: ERR_DST_DISABLED, head: head_t'($urandom)};
+      end
+    end
+  end
+
+  // Count cycles and ticks between edges, so every process at an edge sees one value
+  always @(negedge clk) begin
+    cycle++;
+    if (rst_n && tick && !paused) unpaused_ticks++;
+    if (cycle == CYCLE_LIMIT) begin
+      fail("cycle limit reached");
+      $finish;
+    end
+  end
+
+  // Idle exactly when every request taken has been answered and none is part way in.
+  // Checked after the edge, when the testbench has counted the edge's handshakes.
+  always @(negedge clk) begin
+    if (rst_n && idle !== (taken == answered && !in_packet)) begin
+      fail($sformatf(
+           "idle %0d with %0d taken, %0d answered, in packet %0d", idle, taken, answered, in_packet
+           ));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+
+  task automatic defaults();
+    ej_gap_percent    = 0;
+    ar_ready_percent  = 100;
+    aw_ready_percent  = 100;
+    w_ready_percent   = 100;
+    rsp_ready_percent = 100;
+    r_gap_percent     = 0;
+    r_delay_max       = 0;
+    b_delay_max       = 0;
+    r_order           = ORDER_RANDOM;
+    extreme_ids       = 4;
+    mute_reads        = 1'b0;
+    mute_from_beat    = 0;
+    mute_writes       = 1'b0;
+    ar_stuck          = 1'b0;
+    aw_stuck          = 1'b0;
+    w_stall_after     = -1;
+    w_zero_allowed    = 1'b0;
+    timeouts_on       = 1'b0;
+    slave_errors      = 1'b1;
+    prescale          = 0;
+    err_percent       = 0;
+    paused            = 1'b0;
+    timeout           = '0;
+  endtask
+
+  task automatic start(string name);
+    test_name       = name;
+    taken           = 0;
+    answered        = 0;
+    count_slave     = 0;
+    count_timeout   = 0;
+    count_isolated  = 0;
+    events_timeout  = 0;
+    events_late     = 0;
+    events_isolated = 0;
+    events_refusal  = 0;
+    echoes_sent     = 0;
+    isolate_pulses  = 0;
+    first_cause     = ISO_NONE;
+    @(negedge clk);
+    w_seen    = 0;
+    w_stalled = 1'b0;
+    if (isolated) fail("isolated at the start of the test");
+    $display("tb_ni_tgt: %s", name);
+  endtask
+
+  task automatic end_isolation();
+    @(posedge clk);
+    isolated <= 1'b0;
+  endtask
+
+  // Wait until every request has been sent and answered and the slave is quiet
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((send_q.size() != 0 || ej_request != null || answered != taken || rd_open.size() != 0
+            || wr_open.size() != 0 || b_open.size() != 0 || m_rvalid || m_bvalid
+            || w_expect_q.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    if (waited >= limit) begin
+      fail($sformatf(
+           "not drained after %0d cycles: %0d to send, %0d taken, %0d answered, %0d reads and %0d writes open",
+           limit,
+           send_q.size(),
+           taken,
+           answered,
+           rd_open.size(),
+           wr_open.size() + b_open.size()
+           ));
+    end
+  endtask
+
+  // Wait until every request has been sent and answered, whatever the slave does
+  task automatic settle(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((send_q.size() != 0 || ej_request != null || answered != taken) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    if (waited >= limit) begin
+      fail($sformatf(
+           "not settled after %0d cycles: %0d to send, %0d taken, %0d answered",
+           limit,
+           send_q.size(),
+           taken,
+           answered
+           ));
+    end
+  endtask
+
+  task automatic report();
+    err_percent = 0;
+    repeat (4) @(posedge clk);
+    $display(
+        "tb_ni_tgt: %s: %0d answered (%0d slave, %0d timeout, %0d isolated), %0d late, %0d isolation",
+        test_name, answered, count_slave, count_timeout, count_isolated, events_late,
+        isolate_pulses);
+    if (events_timeout != count_timeout) begin
+      fail($sformatf("%0d timeout events for %0d timeout answers", events_timeout, count_timeout));
+    end
+    if (events_isolated != count_isolated) begin
+      fail($sformatf(
+           "%0d isolated-request events for %0d isolated answers", events_isolated, count_isolated
+           ));
+    end
+    if (events_refusal != echoes_sent) begin
+      fail($sformatf("%0d refusal events for %0d echoes", events_refusal, echoes_sent));
+    end
+  endtask
+
+  function automatic coord_t tile(int unsigned x, int unsigned y);
+    return '{y: COORD_W'(y), x: COORD_W'(x)};
+  endfunction
+
+  // Random traffic from several tiles, which reuse the same initiator IDs
+  task automatic random_traffic(int unsigned count, int unsigned write_percent, int unsigned ids,
+                                int unsigned tiles);
+    for (int n = 0; n < count; n++) begin
+      coord_t src;
+      src = tile($urandom_range(tiles - 1, 0), $urandom_range(1, 0));
+      send(make_request($urandom_range(99, 0) < write_percent, src, $urandom_range(ids - 1, 0)));
+      while (send_q.size() > 4) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_zero_load();
+    request_c    r;
+    int unsigned begin_cycle;
+    defaults();
+    start("zero load latency");
+    slave_errors = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      r = make_request(n % 2 == 1, tile(1, 0), 1);
+      send(r);
+      begin_cycle = cycle;
+      while (!r.issued && cycle - begin_cycle < 1000) @(posedge clk);
+      if (r.write) begin
+        if (last_aw_valid_cycle - r.take_cycle > LATENCY_BOUND) begin
+          fail($sformatf("AW valid %0d cycles after the head", last_aw_valid_cycle - r.take_cycle));
+        end
+        $display("tb_ni_tgt: head to AW valid %0d cycles", last_aw_valid_cycle - r.take_cycle);
+      end else begin
+        if (last_ar_valid_cycle - r.take_cycle > LATENCY_BOUND) begin
+          fail($sformatf("AR valid %0d cycles after the head", last_ar_valid_cycle - r.take_cycle));
+        end
+        $display("tb_ni_tgt: head to AR valid %0d cycles", last_ar_valid_cycle - r.take_cycle);
+      end
+      while (r.answer == ANSWER_NONE && cycle - begin_cycle < 1000) @(posedge clk);
+      if (last_rsp_head_cycle - r.done_cycle > LATENCY_BOUND) begin
+        fail($sformatf(
+             "response head %0d cycles after the slave's answer", last_rsp_head_cycle - r.done_cycle
+             ));
+      end
+      $display("tb_ni_tgt: %0s answer to response head %0d cycles", r.write ? "B" : "last R",
+               last_rsp_head_cycle - r.done_cycle);
+      repeat (4) @(posedge clk);
+    end
+    drain(1000);
+    report();
+  endtask
+
+  task automatic test_random(int unsigned count);
+    defaults();
+    start("random traffic");
+    ej_gap_percent    = 20;
+    ar_ready_percent  = 60;
+    aw_ready_percent  = 60;
+    w_ready_percent   = 70;
+    rsp_ready_percent = 70;
+    r_gap_percent     = 30;
+    r_delay_max       = 30;
+    b_delay_max       = 30;
+    err_percent       = 20;
+    random_traffic(count, 50, 4, 3);
+    drain(50000);
+    report();
+    if (count_slave != count)
+      fail($sformatf("%0d of %0d answered by the slave", count_slave, count));
+  endtask
+
+  task automatic test_extreme(int unsigned count);
+    defaults();
+    start("extreme R interleaving");
+    r_order     = ORDER_EXTREME;
+    extreme_ids = TGT_READ_BLOCKS;
+    for (int n = 0; n < count; n++) begin
+      send(make_request(1'b0, tile(n % 3, 0), n % 8));
+      while (send_q.size() > 8) @(posedge clk);
+    end
+    drain(50000);
+    report();
+    if (count_slave != count)
+      fail($sformatf("%0d of %0d answered by the slave", count_slave, count));
+  endtask
+
+  // One initiator, 16-beat INCR, 4 IDs
+  task automatic test_bandwidth(bit write);
+    int unsigned first;
+    int unsigned beats_before;
+    int unsigned beats;
+    real         rate;
+    defaults();
+    start(write ? "write bandwidth" : "read bandwidth");
+    slave_errors = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < 64; n++) begin
+          request_c r;
+          r       = make_request(write, tile(5, 1), n % 4);
+          r.lock  = 1'b0;
+          r.burst = BURST_INCR;
+          r.beats = 16;
+          r.size  = 3'(MAX_SIZE);
+          r.addr  = ADDR_W'({next_addr++, 12'h000});
+          r.wdata.delete();
+          r.wstrb.delete();
+          if (write) begin
+            for (int b = 0; b < 16; b++) begin
+              r.wdata.push_back(random_data());
+              r.wstrb.push_back(random_strb());
+            end
+          end
+          send(r);
+          while (send_q.size() > 2) @(posedge clk);
+        end
+      end
+      begin
+        repeat (200) @(posedge clk);
+        first        = cycle;
+        beats_before = write ? w_beats_total : r_flits_total;
+        repeat (600) @(posedge clk);
+        beats = (write ? w_beats_total : r_flits_total) - beats_before;
+        rate  = real'(beats) / real'(cycle - first);
+      end
+    join
+    drain(20000);
+    report();
+    $display("tb_ni_tgt: %0s %0.3f beats per cycle", write ? "write" : "read", rate);
+    if (rate < BANDWIDTH_BOUND)
+      fail($sformatf("%0.3f beats per cycle, below %0.2f", rate, BANDWIDTH_BOUND));
+  endtask
+
+
+  // Reset the block and the models around it, dropping every request in flight
+  task automatic reset_all();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    send_q.delete();
+    read_issue_q.delete();
+    write_issue_q.delete();
+    w_expect_q.delete();
+    live.delete();
+    rd_open.delete();
+    wr_open.delete();
+    b_open.delete();
+    taken    = 0;
+    answered = 0;
+    defaults();
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic request_c read_of(int unsigned beats, coord_t src, int unsigned id);
+    request_c r;
+    r       = make_request(1'b0, src, id);
+    r.beats = beats;
+    r.burst = BURST_INCR;
+    r.lock  = 1'b0;
+    r.addr  = ADDR_W'({next_addr++, 12'h100});
+    return r;
+  endfunction
+
+  function automatic request_c write_of(int unsigned beats, coord_t src, int unsigned id);
+    request_c r;
+    r       = make_request(1'b1, src, id);
+    r.beats = beats;
+    r.burst = BURST_INCR;
+    r.lock  = 1'b0;
+    r.addr  = ADDR_W'({next_addr++, 12'h100});
+    r.wdata.delete();
+    r.wstrb.delete();
+    for (int b = 0; b < beats; b++) begin
+      r.wdata.push_back(random_data());
+      r.wstrb.push_back(random_strb());
+    end
+    return r;
+  endfunction
+
+  task automatic timeout_setup(int unsigned ticks);
+    timeouts_on  = 1'b1;
+    slave_errors = 1'b0;
+    prescale     = 3;
+    timeout      = 16'(ticks);
+  endtask
+
+  // The bound on a timeout answer in cycles after intake, with nothing else in the way
+  function automatic int unsigned timeout_bound();
+    return (int'(timeout) + 1) * (prescale + 1) + 8;
+  endfunction
+
+  // A slave that never answers: SLVERR answers at the timeout, late answers dropped
+  task automatic test_never_answers();
+    request_c    requests    [$];
+    int unsigned latest_take;
+    defaults();
+    start("slave never answers");
+    timeout_setup(6);
+    mute_reads     = 1'b1;
+    mute_writes    = 1'b1;
+    mute_from_beat = 3;
+    requests.push_back(read_of(8, tile(0, 0), 2));
+    requests.push_back(write_of(4, tile(1, 0), 2));
+    requests.push_back(read_of(6, tile(1, 0), 2));
+    requests.push_back(write_of(16, tile(0, 0), 2));
+
+    // Keep within the table, which would otherwise isolate
+    while (requests.size() > TGT_SLOTS) void'(requests.pop_back());
+    foreach (requests[i]) send(requests[i]);
+    settle(2000);
+    latest_take = 0;
+    foreach (requests[i]) begin
+      if (requests[i].answer != ANSWER_TIMEOUT) begin
+        fail($sformatf("request %0d not answered by the timeout", requests[i].number));
+      end
+      if (requests[i].take_cycle > latest_take) latest_take = requests[i].take_cycle;
+    end
+    if (last_timeout_cycle - latest_take > timeout_bound()) begin
+      fail($sformatf(
+           "last timeout %0d cycles after the last intake, bound %0d",
+           last_timeout_cycle - latest_take,
+           timeout_bound()
+           ));
+    end
+    if (isolate_pulses != 0) fail("isolation without a trigger");
+    if (events_late != 0) fail("late drop before the slave answered");
+
+    // Let the slave answer now; every answer is late and dropped
+    mute_reads  = 1'b0;
+    mute_writes = 1'b0;
+    drain(2000);
+    if (events_late != requests.size()) begin
+      fail($sformatf("%0d late drops for %0d late answers", events_late, requests.size()));
+    end
+    report();
+  endtask
+
+  // A full table whose oldest slot has timed out isolates the target
+  task automatic test_full_table();
+    int unsigned extra;
+    defaults();
+    start("full table, oldest timed out");
+    timeout_setup(8);
+    mute_reads = 1'b1;
+    extra      = 4;
+    for (int n = 0; n < TGT_SLOTS + extra; n++) send(read_of(4, tile(n % 2, 1), n % 3));
+    settle(4000);
+    if (isolate_pulses != 1 || first_cause != ISO_FULL) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+    if (count_timeout != TGT_SLOTS || count_isolated != extra) begin
+      fail($sformatf("%0d timeout and %0d isolated answers", count_timeout, count_isolated));
+    end
+
+    // Let the slave answer, which frees the table, then end isolation
+    mute_reads = 1'b0;
+    drain(4000);
+    if (events_late != TGT_SLOTS) fail($sformatf("%0d late drops", events_late));
+    end_isolation();
+    report();
+
+    // Check that the table works again, with the timeout off because reads
+    // waiting for a staging block would time out before issue
+    timeout     = '0;
+    timeouts_on = 1'b0;
+    for (int n = 0; n < 2 * TGT_SLOTS; n++) send(read_of(n % 16 + 1, tile(2, 0), n % 4));
+    drain(4000);
+    if (count_slave != 2 * TGT_SLOTS) fail($sformatf("%0d answered by the slave", count_slave));
+  endtask
+
+  // WREADY falls in the middle of a burst: isolation, the rest of the packet dropped
+  task automatic test_wready_stuck(bit raise_later);
+    request_c    stuck;
+    request_c    later       [$];
+    int unsigned begin_cycle;
+    defaults();
+    start(raise_later ? "WREADY low, raised later" : "WREADY low for ever");
+    timeout_setup(6);
+    w_zero_allowed = 1'b1;
+    w_stall_after  = 5;
+    stuck          = write_of(16, tile(4, 1), 3);
+    send(stuck);
+    begin_cycle = cycle;
+    while (isolate_pulses == 0 && cycle - begin_cycle < 1000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (isolate_pulses != 1 || first_cause != ISO_WREADY) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+
+    // Requests in isolation are answered without reaching the slave
+    for (int n = 0; n < 6; n++) begin
+      later.push_back(n % 2 ? write_of(n + 1, tile(4, 1), 3) : read_of(n + 1, tile(5, 1), 3));
+      send(later[n]);
+    end
+    while (answered < 7 && cycle - begin_cycle < 3000) @(posedge clk);
+    if (stuck.answer != ANSWER_TIMEOUT) fail("stuck write not answered by the timeout");
+    foreach (later[i]) begin
+      if (later[i].answer != ANSWER_ISOLATED) begin
+        fail($sformatf("request %0d in isolation answered %0d", later[i].number, later[i].answer));
+      end
+    end
+    if (stuck.w_count > 5) fail($sformatf("%0d W beats taken while WREADY was low", stuck.w_count));
+
+    if (raise_later) begin
+      // The burst is finished with beats without strobes and its B is dropped
+      w_stalled     = 1'b0;
+      w_stall_after = -1;
+      drain(2000);
+      if (!stuck.w_done || !stuck.w_zero) fail("stuck burst not finished with empty beats");
+      if (events_late != 1) fail($sformatf("%0d late drops", events_late));
+      end_isolation();
+      report();
+      timeout     = '0;
+      timeouts_on = 1'b0;
+      for (int n = 0; n < 8; n++) send(write_of(n + 1, tile(3, 0), n % 2));
+      drain(2000);
+      if (count_slave != 8)
+        fail($sformatf("%0d answered by the slave after isolation", count_slave));
+    end else begin
+      report();
+      reset_all();
+    end
+  endtask
+
+  // ARREADY or AWREADY held low against a valid request
+  task automatic test_ready_stuck(bit write);
+    request_c    r;
+    int unsigned begin_cycle;
+    defaults();
+    start(write ? "AWREADY low" : "ARREADY low");
+    timeout_setup(6);
+    ar_stuck = !write;
+    aw_stuck = write;
+    r        = write ? write_of(2, tile(2, 1), 0) : read_of(2, tile(2, 1), 0);
+    send(r);
+    begin_cycle = cycle;
+    while (r.answer == ANSWER_NONE && cycle - begin_cycle < 1000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (r.answer != ANSWER_TIMEOUT) fail("request not answered by the timeout");
+    if (isolate_pulses != 1 || first_cause != (write ? ISO_AWREADY : ISO_ARREADY)) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+    send(read_of(3, tile(2, 1), 0));
+    send(write_of(3, tile(2, 1), 0));
+    settle(1000);
+    if (count_isolated != 2) fail($sformatf("%0d isolated answers", count_isolated));
+    report();
+    reset_all();
+  endtask
+
+  // Pause holds every timer
+  task automatic test_pause();
+    request_c    r;
+    int unsigned resumed;
+    int unsigned begin_cycle;
+    defaults();
+    start("pause");
+    timeout_setup(4);
+    mute_reads = 1'b1;
+    r          = read_of(4, tile(6, 0), 1);
+    send(r);
+    begin_cycle = cycle;
+    while (!r.issued && cycle - begin_cycle < 1000) @(posedge clk);
+    paused <= 1'b1;
+    repeat (40 * (prescale + 1)) @(posedge clk);
+    if (r.answer != ANSWER_NONE || events_timeout != 0) fail("timeout while paused");
+    paused <= 1'b0;
+    resumed = cycle;
+    settle(1000);
+    if (r.answer != ANSWER_TIMEOUT) begin
+      fail("no timeout after the pause");
+    end else if (r.answer_cycle - resumed > timeout_bound()) begin
+      fail($sformatf("timeout answer %0d cycles after the pause", r.answer_cycle - resumed));
+    end
+
+    // READY held low while paused does not isolate
+    ar_stuck = 1'b1;
+    r        = read_of(4, tile(6, 0), 1);
+    send(r);
+    begin_cycle = cycle;
+    while (!m_arvalid && cycle - begin_cycle < 1000) @(posedge clk);
+    paused <= 1'b1;
+    repeat (40 * (prescale + 1)) @(posedge clk);
+    if (isolate_pulses != 0) fail("isolation while paused");
+    paused <= 1'b0;
+    settle(1000);
+    if (isolate_pulses != 1) fail("no isolation after the pause");
+    report();
+    reset_all();
+  endtask
+
+  // Reset in the middle of traffic, then traffic again
+  task automatic test_reset();
+    defaults();
+    start("reset in traffic");
+    ar_ready_percent  = 70;
+    w_ready_percent   = 70;
+    rsp_ready_percent = 60;
+    r_delay_max       = 10;
+    b_delay_max       = 10;
+    fork
+      random_traffic(200, 50, 4, 2);
+      repeat (300) @(posedge clk);
+    join_any
+    disable fork;
+    reset_all();
+    start("traffic after reset");
+    ar_ready_percent  = 70;
+    w_ready_percent   = 70;
+    rsp_ready_percent = 60;
+    random_traffic(100, 50, 4, 2);
+    drain(20000);
+    report();
+    if (count_slave != 100) fail($sformatf("%0d of 100 answered by the slave", count_slave));
+  endtask
+
+  initial begin
+    errors      = 0;
+    cycle       = 0;
+    next_number = 0;
+    next_addr   = 1;
+    defaults();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    test_zero_load();
+    test_random(600);
+    test_extreme(200);
+    test_bandwidth(1'b0);
+    test_bandwidth(1'b1);
+
+    // +no_timeouts leaves out the timeout and isolation cases
+    if (!$test$plusargs("no_timeouts")) begin
+      test_never_answers();
+      test_full_table();
+      test_wready_stuck(1'b1);
+      test_wready_stuck(1'b0);
+      test_ready_stuck(1'b0);
+      test_ready_stuck(1'b1);
+      test_pause();
+    end
+    test_reset();
+
+    if (errors == 0 && $test$plusargs("no_timeouts")) begin
+      $display("tb_ni_tgt: passed without the timeout cases");
+    end else if (errors == 0) begin
+      $display("PASS tb_ni_tgt");
+    end else begin
+      $error("tb_ni_tgt: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
