@@ -368,9 +368,12 @@ Afterwards the top runs one retirement at a time, lowest tile index first:
    acknowledge. The tile and every tile that formation disables with it are
    now disabled there, so requests to them are refused (answered ``DECERR``)
    and their own requests are refused at their ingress.
-2. It waits until the interface of every newly disabled tile is idle: its
-   target has answered every request it took, and its initiator has no
-   transaction in a slot.
+2. It waits until the epoch has ended at every tile and the interface of
+   every newly disabled tile has drained: its target has answered every
+   request it took, and no chunk that its initiator sent while the tile was
+   still enabled in the request mesh is owed a completion. Chunks sent later
+   are refused at the tile's own ingress, so a master that keeps issuing
+   requests cannot hold the retirement off (case RETIRE-1).
 3. It raises the request on the response mesh and waits for its acknowledge.
    Both meshes have then seen the same faults, so their disabled sets are
    equal, which an assertion checks.
@@ -473,9 +476,11 @@ with ``pslverr_o``. Writes take all four bytes.
    * - 0x028
      - ``STATE``
      - RO
-     - 3
+     - 0xB
      - [0] initiator idle (no slot holds a transaction), [1] target idle
-       (every request taken has been answered), [2] a release is waiting
+       (every request taken has been answered), [2] a release is waiting,
+       [3] drained (no chunk sent while the tile was enabled in the request
+       mesh is owed a completion)
    * - 0x040
      - ``REQUESTS``
      - RW
@@ -578,9 +583,10 @@ Protocol model
 The ordering, completion and timeout rules above were model-checked in Murphi
 before their RTL was written (``make model``, outside ``make ci``; the models,
 their sizes and what each leaves out are described in
-``dv/protocol/README.rst``). The message model of one initiator, two targets
-and a mesh that reorders found three faults in the first rules, each now
-fixed in this document and kept as a directed case in
+``dv/protocol/README.rst``). A message model of one initiator, two targets and
+a mesh that reorders, a cycle model of the initiator's slot-state pipelines
+and a model of the retirement over the two meshes found the faults below in
+the first rules. Each is fixed in this document and kept as a directed case in
 ``dv/protocol/counterexamples.rst``.
 
 .. list-table::
@@ -605,6 +611,17 @@ fixed in this document and kept as a directed case in
        ever.
      - A timed-out or locally answered read starts at once (section
        Timeouts).
+   * - PICK-1
+     - With the slot written at the head flit of a completion, a read's
+       chunk counted as complete before its data was in the reorder block.
+     - A read chunk completes at its last flit, and the slot does not time
+       out between head and tail.
+   * - RETIRE-1
+     - The retirement waited for the retiring tile's initiator to hold no
+       transaction, which its own master could prevent for ever by issuing
+       requests that are refused one after another.
+     - The retirement waits only for chunks sent while the tile was enabled
+       (section Boot and retirement).
 
 The writer of the model also had to decide where the rules were silent: a
 target slot's timer runs from intake, so a request whose ``READY`` never comes

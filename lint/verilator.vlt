@@ -16,3 +16,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"
 // Linting one build of the AXI top leaves constants of the interface package
 // unused (register offsets read by software only, limits of other builds).
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_axi_pkg.sv"
+
+// head_tag takes a whole mesh header and reads only its tag fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_axi_pkg.sv" -match "*'head'*"

@@ -117,8 +117,11 @@ package bk_axi_pkg;
   // Write response packet: one flit, BRESP above the header
   localparam int unsigned BRESP_LSB = HEAD_W;
 
-  // Per-tile interface status toward the retirement sequencer
+  // Per-tile interface status. drained: no chunk sent while the tile was
+  // enabled in the request mesh is still owed, which the retirement
+  // sequencer waits for.
   typedef struct packed {
+    logic drained;
     logic init_idle;
     logic tgt_idle;
   } ni_idle_t;

@@ -147,7 +147,9 @@ module bk_ni_regs
       NI_REG_IRQ_STATUS: read_value = APB_DATA_W'(irq_status_q);
       NI_REG_IRQ_ENABLE: read_value = APB_DATA_W'(irq_enable_q);
       NI_REG_STATE:
-      read_value = APB_DATA_W'({release_pending_i, idle_i.tgt_idle, idle_i.init_idle});
+      read_value = APB_DATA_W'({
+        idle_i.drained, release_pending_i, idle_i.tgt_idle, idle_i.init_idle
+      });
       NI_REG_REQUESTS: read_value = counter_q[CNT_REQUESTS];
       NI_REG_RESPONSES: read_value = counter_q[CNT_RESPONSES];
       NI_REG_REFUSALS: read_value = counter_q[CNT_REFUSALS];

@@ -69,6 +69,8 @@ module bk_ni_rob
   // Request injection state, for a release
   input  logic                                  req_inj_idle_i,
   input  logic                                  req_paused_i,
+  input  logic                                  req_disabled_i,
+  output logic                                  drained_o,
   output logic                                  req_inj_hold_o,
   output logic                                  response_o,
   output logic                                  refusal_o,
@@ -104,6 +106,8 @@ module bk_ni_rob
   logic      [  NI_SLOTS-1:0]                lock_q;
   logic      [  NI_SLOTS-1:0]                local_q;
   logic      [  NI_SLOTS-1:0]                wdone_q;
+  logic      [  NI_SLOTS-1:0]                early_q;
+  logic      [  NI_SLOTS-1:0]                owing;
   logic      [  NI_SLOTS-1:0]                wdone_hit;
   axi_resp_e [  NI_SLOTS-1:0]                local_resp_q;
   logic      [  NI_SLOTS-1:0][  COUNT_W-1:0] total_q;
@@ -358,6 +362,22 @@ module bk_ni_rob
   // Update the slot table
   for (genvar s = 0; s < NI_SLOTS; s++) begin : g_slot
     assign wdone_hit[s] = wdone_i && wdone_slot_i == SLOT_W'(s);
+
+    // Mark a transaction that sent a chunk while the tile was enabled in the
+    // request mesh. Chunks sent later are refused at the tile's own ingress,
+    // so a retirement need not wait for them, and a master that keeps issuing
+    // cannot hold the retirement off.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        early_q[s] <= 1'b0;
+      end else if (alloc_hit[s]) begin
+        early_q[s] <= 1'b0;
+      end else if (sent_hit[s] && !req_disabled_i) begin
+        early_q[s] <= 1'b1;
+      end
+    end
+
+    assign owing[s] = early_q[s] && live_q[s] && !timed_out_q[s] && done_q[s] != sent_q[s];
 
     // Track the last W beat of a write, which may come in the cycle of its
     // allocation at the earliest
@@ -614,6 +634,7 @@ module bk_ni_rob
   assign slot_gen_o  = gen;
   assign slot_stop_o = live_q & timed_out_q;
   assign idle_o      = live_q == '0;
+  assign drained_o   = owing == '0;
 
   logic unused;
   assign unused = ^{rsp_ej_tdata_i, arr_chunk_end[COUNT_W-1]};

@@ -148,6 +148,8 @@ module tb_ni_rob #(
     // sends W ahead of AW
     .wdone_i           (alloc_valid && alloc_kind == KIND_WRITE),
     .wdone_slot_i      (alloc_slot),
+    .req_disabled_i    (1'b0),
+    .drained_o         (),
     .tick_i            (tick),
     .paused_i          (paused),
     .timeout_i         (timeout),
