@@ -9,6 +9,8 @@ BUILD_TMP_FMT = $(BUILD)/format.sv.tmp
 RTL_DIR    := rtl
 NOC_LIST   := $(RTL_DIR)/bk_noc.f
 ROUTER_LIST := $(RTL_DIR)/bk_router.f
+# The AXI top reads the mesh files first, then the RAM macro models and the interface
+AXI_LISTS  := -F $(NOC_LIST) -F $(RTL_DIR)/bk_ram_models.f -F $(RTL_DIR)/bk_axi_noc.f
 
 # slang waivers, each with its reason:
 #   case-redundant-default: unique case statements keep a default arm so that
@@ -24,9 +26,14 @@ PARAMS_small   := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4
 PARAMS_default := COLS=12 ROWS=8 FLIT_W=256 FIFO_DEPTH=4
 PARAMS_static  := COLS=3 ROWS=3 FLIT_W=64 FIFO_DEPTH=4 RUNTIME_RETIRE=0
 
+# Builds of the AXI top checked by lint and synthesis lint
+AXI_BUILDS := axi_small axi_default
+PARAMS_axi_small   := COLS=3 ROWS=3 DATA_W=64 FLIT_W=72
+PARAMS_axi_default := COLS=12 ROWS=8 DATA_W=256 FLIT_W=288
+
 include tools/tools.mk
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep formal formal-long coverage
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep formal formal-long coverage model
 
 all: ci
 
@@ -61,10 +68,23 @@ format:
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
+LINT_AXI       := $(addprefix lint-verilator-,$(AXI_BUILDS)) $(addprefix lint-slang-,$(AXI_BUILDS))
 
-.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) lint-verilator-router
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(LINT_AXI) lint-verilator-router
 
-lint-verilator: $(LINT_VERILATOR) lint-verilator-router
+lint-verilator: $(LINT_VERILATOR) lint-verilator-router $(addprefix lint-verilator-,$(AXI_BUILDS))
+
+$(addprefix lint-verilator-,$(AXI_BUILDS)): lint-verilator-%:
+	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
+	@echo "lint: verilator -Wall bk_axi_noc ($*: $(PARAMS_$*))"
+	@verilator --lint-only -Wall --top-module bk_axi_noc lint/verilator.vlt $(AXI_LISTS) \
+	  $(addprefix -G,$(PARAMS_$*))
+
+$(addprefix lint-slang-,$(AXI_BUILDS)): lint-slang-%:
+	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
+	@echo "lint: slang bk_axi_noc ($*: $(PARAMS_$*))"
+	@slang --top bk_axi_noc -Wextra -Werror $(SLANG_WAIVERS) $(AXI_LISTS) \
+	  $(addprefix -G ,$(PARAMS_$*)) -q
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
@@ -76,7 +96,7 @@ lint-verilator-router:
 	@echo "lint: verilator -Wall bk_router (default)"
 	@verilator --lint-only -Wall --top-module bk_router lint/verilator.vlt -F $(ROUTER_LIST)
 
-lint-slang: $(LINT_SLANG)
+lint-slang: $(LINT_SLANG) $(addprefix lint-slang-,$(AXI_BUILDS))
 
 $(LINT_SLANG): lint-slang-%:
 	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
@@ -102,8 +122,16 @@ test-regs:
 	@echo "test: register header against the register table"
 	@$(PYTHON) sw/check_regs.py --header sw/bk_regs.h --doc doc/interface.rst --build $(BUILD)/regs
 
+# The mesh tests, then those of the AXI top; both lists run before a failure stops make
 test-sim:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS)
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) || status=1; \
+	$(PYTHON) dv/run_tests.py --list dv/axi/tests.txt --build $(BUILD)/axi-tests -j $(JOBS) || status=1; \
+	exit $$status
+
+# Protocol models of the network interface, outside make ci
+model:
+	@$(PYTHON) dv/protocol/run.py --build $(BUILD)/model
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants -j $(JOBS) --units $(MUTANT_UNITS)

@@ -40,6 +40,7 @@ class Test:
         self.pattern = None
         self.scenario = None
         self.history = None
+        self.tables = True
         self.seed = seed_of(name)
 
     @property
@@ -93,6 +94,8 @@ def parse_list(path):
                     test.plusargs.append(word)
                 elif word in FLAGS:
                     test.random_init = True
+                elif word == "no-tables":
+                    test.tables = False
                 elif key == "top" and value:
                     test.top = value
                 elif key == "files" and value:
@@ -267,7 +270,8 @@ def main(argv=None):
         if not os.path.isfile(os.path.join(ROOT, test.files[0])):
             print(f"run_tests: {test.name}: missing file list {test.files[0]}")
 
-    tables = generate_tables({test.table_key for test in tests}, build, jobs=args.jobs)
+    tables = generate_tables({test.table_key for test in tests if test.tables}, build,
+                             jobs=args.jobs)
     regions = generate_tables({test.size for test in tests if test.needs_regions}, build,
                               REGION_MODEL, "regions", "summary.hex", args.jobs)
     windows = generate_tables({test.size for test in tests if test.scenario}, build,

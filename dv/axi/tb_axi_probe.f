@@ -1,0 +1,1 @@
+tb_axi_probe.sv
