@@ -384,3 +384,84 @@ empties a legal set, and the retirement budget is unchanged.
      - None in the design. No test raises a request in that window, and a
        test that did would fail on a missing table folder.
      - Not covered by a test.
+
+Review of the AXI4 network interface
+------------------------------------
+
+The plan of the network interface and the two-mesh top was reviewed the same
+way before its design, by a reader who had the requirements, the mesh's plan
+and specification, and the interface plan. Each finding is fixed in the plan
+and in the Network interface specification. The tests are those of
+``dv/axi/tests.txt`` and the models those of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A master reads ID 2 from a live tile, then ID 2 from a tile on the dead
+       list. The second read, answered at once without a slot, reaches the
+       master before the first, which pairs the ``SLVERR`` beats with the
+       first read. The same holds for B and for ``DECERR`` of an address
+       that does not decode.
+     - high
+     - A locally answered request takes a slot and leaves through the per-ID
+       order pick (specification, section Local answers).
+     - ``axi_n1_local_order``, and local answers in the message model
+       (``ni_message``).
+   * - N2
+     - A master issues AW ID 0 to one tile and AR ID 1 to another, and sources
+       the write data from the read. A write worm started before its W beats
+       exist holds the request injection port, the read waits behind it and
+       W waits for the read. A pause in W also blocks the pause wave of a
+       retirement.
+     - high
+     - A packet is offered only when every flit is held, with a write-data
+       buffer of ``W_BLOCKS`` blocks, and reads and writes have separate
+       request engines.
+     - ``axi_n2_w_after_read`` (W held until the master's own read returns)
+       and ``axi_n2_w_pause_retire`` (W paused mid-burst while a retirement
+       runs).
+   * - N3
+     - A slave keeps ``ARREADY`` high and never answers. Sixteen reads fill the
+       target's slots, each times out and keeps its slot, and isolation needs
+       a ``READY`` held low, so the target's requests back up across the mesh
+       and a retirement of the tile hangs. A ``WREADY`` that falls mid-packet
+       leaves the packet in the ejection port. An epoch that pauses responses
+       for 2,700 cycles makes a healthy target time out.
+     - high
+     - Isolation also when no slot is free and the oldest slot has timed out,
+       the rest of a write packet taken and dropped, a started W burst
+       finished with zero-strobe beats, and timers that hold while the tile
+       is paused by an epoch.
+     - ``axi_n3_never_read``, ``axi_n3_wready_drop`` (each followed by a
+       retirement of that tile), ``axi_n3_short_timeout`` (retirement under
+       load with target timeouts shorter than an epoch), and
+       ``axi_isolation_full``.
+   * - N4
+     - A target starts a read's response worm at its first beat. The slave
+       interleaves all other IDs before that read's second beat, staging
+       fills, ``RREADY`` falls and the worm holds the response injection port
+       for ever.
+     - high
+     - An AR is issued only with a reserved staging block, and a read-data
+       packet is offered only when its chunk is complete.
+     - ``axi_n4_extremes`` under the cycle watchdog, and ``ni_tgt`` (R
+       interleaved at the extremes).
+   * - N5
+     - A slot times out at generation 0, is cleared, times out again at
+       generation 1 and is back at generation 0 for a new read when the
+       first read's answer arrives and is taken as the new read's data.
+       Separately, a 256-beat INCR of 4-byte beats from byte 4, split at
+       16-beat address boundaries, makes 17 chunks.
+     - high
+     - Owed completions per slot and generation, a slot reused only in a
+       generation that owes nothing, and chunks counted from the burst's
+       first beat, at most 16.
+     - ``axi_n5_late_completions``, ``axi_n5_long_narrow``, the witness
+       ``ni_message_n5`` and the cases CE2 and PICK-2 of the models.

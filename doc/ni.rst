@@ -227,8 +227,8 @@ A slot has a generation bit and, for each generation, a count of the
 completions that are still owed to it. A slot is free when it holds no
 transaction and its current generation owes nothing.
 
-A chunk counts as sent when its head flit is first offered to the request
-mesh, and from then on it gets exactly one completion: its response packet,
+A chunk counts as sent when its request engine first offers its head flit,
+which then enters the request mesh without being withdrawn, and from then on it gets exactly one completion: its response packet,
 the request mesh's refusal echo (``ERR_DST_DISABLED`` or ``ERR_SRC_DISABLED``),
 or the target's timeout answer, which is an ordinary response packet with
 ``SLVERR``. A completion belongs to the slot's transaction only when the slot
@@ -306,7 +306,10 @@ Meanwhile the interface offers no request packet (case CE1). A slot whose
 current generation owes completions stays out of use until they arrive or are
 released. A release is only needed for a destination that can lose
 completions, such as a target that never answers while its own timeout is
-off.
+off. You may also release any destination on the interface of a tile that is
+itself disabled in both meshes, because answers to it can no longer arrive.
+Up to four releases of different destinations wait at once, and a release
+written while four wait is ignored, so read ``STATE[2]`` first.
 
 Target
 ------
@@ -572,7 +575,9 @@ Performance
        offered; from the response head ejected to the first R beat or B at the
        master.
    * - One initiator to one target, 16-beat INCR, 4 IDs, no other load
-     - At least 0.85 beats per cycle, for reads and for writes
+     - At least 0.85 beats per cycle, for reads and for writes. At
+       ``FLIT_W`` 64 a write chunk needs three header flits, so the request
+       link carries at most 16/19 = 0.842 write beats per cycle.
    * - Retirement at 40 % load
      - At most 8,000 cycles from request to acknowledge, with no transaction
        lost and no timeout

@@ -1046,3 +1046,422 @@ most one harvested tile, reaching its bound for a free tile only in
 ``make formal-long`` one tile at a time. The known ring
 of the shadow join was not reproduced in simulation with the join undone, so
 the shadow tests show delivery with the join, not the hang without it.
+
+Network interface
+-----------------
+
+The interface of ``bk_axi_noc`` is verified against the Network interface
+specification (``ni.rst``) in three layers: protocol models that checked its
+ordering, completion, timeout and retirement rules before the RTL was written,
+unit testbenches for each unit of ``bk_ni`` with a reference model of the
+unit's neighbors, and a top-level testbench that drives every AXI4 port of
+the block. Expected values come from the specification, never from the RTL.
+The unit split and the internal interfaces are described in
+``ni_microarchitecture.rst``.
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+``make model`` runs the Murphi models of ``dv/protocol`` through
+``dv/protocol/run.py``, one configuration at a time with 300 s each, outside
+``make ci``. A configuration marked as a witness passes only when it fails
+with the error that the runner names. The models, their sizes and what each
+leaves out are described in ``dv/protocol/README.rst``, and the cases they
+found in ``dv/protocol/counterexamples.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Model
+     - Checks
+   * - ``ni_message_initiator``, ``ni_message_target``, ``ni_message_order``
+     - One initiator, two targets and a mesh that reorders
+     - Per-ID answer order, exactly one answer per request, completions of
+       the slot's own transaction only, late completions owed, slave answers
+       paired with their requests, and no stuck state, with initiator
+       timeouts, with target timeouts and isolation, and with neither
+   * - ``ni_message_n5``
+     - The same, witness
+     - Must fail its invariant: a late answer dropped after two timeouts of
+       one slot, and the slot then reused (W1)
+   * - ``ni_pick``
+     - Cycle model of the slot table and the answer pick
+     - No slot picked twice, no R beat before its data flit, per-ID order,
+       owed counts, every slot freed on a drain
+   * - ``ni_pick_head``, ``ni_pick_tag``
+     - The same, witnesses
+     - Must fail with an R beat read before its data flit (PICK-1) and a late
+       completion taken as the slot's own (PICK-2)
+   * - ``ni_pick_rtl``
+     - The cycle model with the pick and R delivery of ``bk_ni_rob``
+     - The properties of ``ni_pick`` with a pick made during delivery
+   * - ``ni_pick_rtl_nomask``
+     - The same without ``pick_mask``, witness
+     - Must fail with a slot picked twice
+   * - ``ni_retire``
+     - Retirement sequencer over both meshes
+     - No response refused, one retirement at a time, equal disabled sets,
+       every retirement acknowledged
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The unit tests are the ``ni_*``, ``ram_sizes`` and ``axi_smoke`` lines of
+``dv/tests.txt``. The request, response and target units run at the default
+width and again at ``DATA_W`` 64 and ``FLIT_W`` 72. Each testbench prints its scenarios as they
+run and ``PASS`` with its name only when no check failed. The latency and
+bandwidth figures that the testbenches print are checked against the bounds
+of the specification's section Performance. At ``FLIT_W`` 64, where a request
+has three header flits, the write bandwidth of ``tb_ni_req`` is held to 99 %
+of the packet format's ceiling of 16/19 instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Drives
+     - Checks
+   * - ``ni_req``, ``ni_req_small``
+     - ``bk_ni_req`` from an AXI4 master model, with a model of the slot
+       table, completions, timeouts, read-data blocks and the dead list in
+       place of ``bk_ni_rob``, and random ``tready`` on both packet streams
+     - Chunk split and chunk addresses of every INCR length, FIXED, WRAP and
+       exclusive bursts whole, local answers in ID order, the ordering rule
+       (waits and go-aheads), chunk pacing of non-modifiable bursts, a W held
+       behind the master's read, stopped transactions, random traffic, reset
+       in traffic, every packet against the reference, zero-load latency from
+       AR and from the last W beat, and W bandwidth
+   * - ``ni_rob``, ``ni_rob_small``
+     - ``bk_ni_rob`` with the request side, the request mesh's ingress and
+       echoes, the response mesh's ejection and the master modelled: out of
+       order answers, refusals, local answers, pauses, stalls and releases
+     - Every R beat and B against the reference, the slot table after every
+       edge, timeout times against the bounds of the specification, late
+       completions at two generations, a release while a refusal can still
+       come (CE1), a timed-out read without blocks (CE3), reset in traffic,
+       zero-load latency and R throughput. The test requires timeouts, late
+       completions and at least three releases to have happened.
+   * - ``ni_regs``
+     - ``bk_ni_regs`` through APB4, with event, idle, dead-list and
+       isolation inputs pulsed
+     - Reset values, an access in the first cycle after reset, ``STATE``,
+       settings, read-only registers, ``PSLVERR`` on unlisted offsets,
+       prescaler periods, the dead list with duplicates, overflow and clear,
+       the release pulse, isolation with its first cause, counters with
+       clear and wrap, the interrupt, back-to-back accesses and reset
+   * - ``ni_tgt``, ``ni_tgt_small``
+     - ``bk_ni_tgt`` from request packets of several tiles, with a slave
+       model that answers each extended ID in order and interleaves R, and
+       random ``tready`` on the response stream
+     - Every AR, AW, W beat and response packet against the reference,
+       random and extreme R interleaving, a slave that never answers, a full
+       table, ``WREADY`` stuck mid-burst (released later or not),
+       ``ARREADY`` and ``AWREADY`` held low, timers held in a pause, reset in
+       traffic, zero-load latency and read and write bandwidth
+   * - ``ram_sizes``
+     - ``bk_ram`` at 13 sizes, flop and macro builds, with random reads and
+       writes
+     - Every read word against a reference, old data on a read of the word
+       written at the same edge
+   * - ``axi_smoke``
+     - ``bk_axi_noc`` on 2x2 at ``DATA_W`` 64
+     - The mesh and interface windows during boot with their wait states,
+       ``pslverr`` outside the mesh and in window 3, a write and a read back
+       between two tiles, the slave's memory, retirement of the target tile
+       through both meshes and ``DECERR`` to it afterwards
+
+Top-level testbench
+~~~~~~~~~~~~~~~~~~~
+
+``tb_axi_noc`` is described in ``dv/axi/README.rst``. Every tile has an AXI4
+master model on its slave port and an AXI4 slave model with a sparse memory
+and an exclusive monitor on its master port. The master issues the queued
+requests with random ``BREADY``, ``RREADY`` and W gaps, and can hold W behind
+its own read or pause it. The slave answers every extended ID in order after
+a random delay, interleaves R across IDs, drives random ``AxREADY`` and
+``WREADY``, and can be made never to answer, to drop ``WREADY`` mid-burst or
+to interleave R at the extremes. An APB4 model reaches the mesh and interface
+windows.
+
+A protocol checker on every AXI4 port checks stable payloads until
+handshake, ``WLAST`` and ``RLAST`` placement, and no answer for an ID with
+nothing outstanding. The scoreboard of ``tb_axi_pkg`` expects exactly one
+answer per accepted request in per-ID and per-channel order, unbroken read
+bursts, every AR and AW at the slave matching one chunk of an accepted
+request with the attributes of the section Chunks, the master's W data and
+strobes at the slave, the ordering rule and the chunk pacing at the slave,
+read data against a reference memory, and the response codes of each case,
+widened while a retirement or a timeout is under way. The top also checks
+reset and boot behavior, ``retire_ack_o``, the ``ENABLED`` bits of both
+meshes after every retirement against the formation rules, and at the end of
+every test the counters and ``STATE`` of every interface.
+
+A test fails when requests wait and no answer reaches any master for 20,000
+cycles (``+STALL``), after 3,000,000 cycles (``+WATCHDOG``), and when a
+retirement is not acknowledged within 15,000 cycles of its request. Every
+RTL assertion is on.
+
+Tests
+~~~~~
+
+``dv/axi/tests.txt`` lists the tests, and ``make test`` runs them after the
+mesh tests. Every test runs on 3x3 or 4x4 at ``DATA_W`` 64 and ``FLIT_W`` 72,
+except ``axi_smoke_default``. The findings are those of the review of the
+AXI4 network interface in ``design_review.rst``, and the model cases those of
+``dv/protocol/counterexamples.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Finding
+     - Model case
+   * - ``axi_random_3x3``, ``axi_random_4x4``
+     - All-to-all random traffic: every burst type, lengths 1 to 256, narrow
+       and unaligned beats, random strobes, exclusive pairs and undecoded
+       addresses under random backpressure
+     -
+     -
+   * - ``axi_ni_registers``
+     - ``BUILD``, reset values, read-write fields, counters and their
+       clearing, one wait state, ``pslverr`` for unknown offsets, tiles
+       outside the mesh and window 3
+     -
+     -
+   * - ``axi_exclusive``
+     - Exclusive pairs that pass, a write by another master in between, a
+       write without a reservation, two IDs of one master, one ID from two
+       masters, and exclusive pairs in random traffic
+     -
+     -
+   * - ``axi_same_id_3x3``, ``axi_same_id_4x4``
+     - Same-ID requests that overlap, two IDs over one page per master and
+       two targets, then a read-back of every page
+     -
+     -
+   * - ``axi_refusals_3x3``, ``axi_refusals_4x4``
+     - A tile harvested at boot: requests to it and from its master answered
+       ``DECERR``, one ``REFUSALS`` count per chunk
+     -
+     -
+   * - ``axi_init_timeout``
+     - A slave that never answers: ``SLVERR`` within the timeout bounds, the
+       dead list, local ``SLVERR``, ``DEAD_CLEAR``, the interrupt, retirement
+       of the tile, ``RELEASE`` and every slot usable again
+     -
+     -
+   * - ``axi_tgt_timeout``
+     - Target timeout, a read stalled after three beats, late answers dropped
+       and counted, and new requests of the same IDs answered with their own
+       data
+     -
+     -
+   * - ``axi_isolation_wready``
+     - ``WREADY`` held low mid-burst: isolation with its cause, ``SLVERR``
+       without reaching the slave, the burst finished with empty strobes,
+       and the end of isolation by a register write
+     - N3
+     -
+   * - ``axi_isolation_full``
+     - A full table whose oldest slot timed out isolates the target
+     - N3
+     -
+   * - ``axi_harvest_3x3``, ``axi_harvest_4x4``
+     - Random traffic with tile 4, and tiles 5 and 10, harvested
+     -
+     -
+   * - ``axi_retire_load``
+     - Random traffic across a retirement that also disables a neighbor
+       (tile 5 harvested, tile 13 retired, tile 9 disabled with it)
+     -
+     -
+   * - ``axi_reset_mid_traffic``
+     - Reset in traffic, with an AR, an AW and an APB access in the first
+       cycle after it
+     -
+     -
+   * - ``axi_n1_local_order``
+     - One ID toward a live tile, a dead-listed tile and an undecoded
+       address: answers in order
+     - N1
+     -
+   * - ``axi_n2_w_after_read``
+     - W held until the master's own read returns
+     - N2
+     -
+   * - ``axi_n2_w_pause_retire``
+     - W paused mid-burst while a retirement runs
+     - N2
+     -
+   * - ``axi_n3_never_read``
+     - A slave that never answers reads, then the tile's retirement
+     - N3
+     -
+   * - ``axi_n3_wready_drop``
+     - A slave that drops ``WREADY`` mid-burst, then the tile's retirement
+     - N3
+     -
+   * - ``axi_n3_short_timeout``
+     - Retirement under load with timeouts shorter than the epoch, and no
+       timeout counted
+     - N3
+     -
+   * - ``axi_n4_extremes``
+     - R interleaved at the extremes, under the stall watchdog
+     - N4
+     -
+   * - ``axi_n5_late_completions``
+     - ``NI_SLOTS`` 4: two timeouts of one slot, the other slots filled, a
+       new read that must not take the slot before the second late answer,
+       both late answers dropped and counted
+     - N5
+     - W1
+   * - ``axi_n5_long_narrow``
+     - 256-beat INCR bursts of 4, 2 and 1-byte beats from unaligned
+       addresses, 16 chunks each
+     - N5
+     -
+   * - ``axi_smoke_default``
+     - 12x8, ``DATA_W`` 256, ``FLIT_W`` 288: boot and a few hundred random
+       requests
+     -
+     -
+   * - ``axi_perf_latency``
+     - ``ni_latency_*`` figures (below)
+     -
+     -
+   * - ``axi_perf_bandwidth_read``, ``axi_perf_bandwidth_write``
+     - ``bandwidth_read`` and ``bandwidth_write`` figures
+     -
+     -
+   * - ``axi_perf_retire_load``
+     - ``retire_40pct_cycles`` figure
+     -
+     -
+   * - ``axi_perf_all_to_all``
+     - ``all_to_all_throughput`` figure
+     -
+     -
+   * - ``axi_ce1_release_echo``
+     - ``RELEASE`` of a retired destination while the refusal of a timed-out
+       read is on its way: the release waits, the refusal is a late drop
+     -
+     - CE1
+   * - ``axi_ce2_two_generations``
+     - A read slot that timed out twice meets the late answer of its first
+       request, which is dropped
+     - N5
+     - CE2
+   * - ``axi_ce3_timed_out_read``
+     - ``NI_SLOTS`` 4, ``ROB_BLOCKS`` 2: a read that times out while every
+       read-data block is held starts on R at once
+     -
+     - CE3
+   * - ``axi_w1_reuse``
+     - A slot that owes a completion at each generation is not taken by a
+       local answer
+     - N5
+     - W1
+   * - ``axi_pick1_read_tail``
+     - Read data mixed with refusal echoes at the completion intake, so that
+       R waits for beat 16 and a refusal meets a one-beat read
+     -
+     - PICK-1
+   * - ``axi_pick2_late_tag``
+     - The write form of ``axi_ce2_two_generations``
+     - N5
+     - PICK-2
+   * - ``axi_retire1_busy_master``
+     - The retiring tile's master keeps every slot busy during its
+       retirement, which is acknowledged
+     -
+     - RETIRE-1
+
+Figures
+~~~~~~~
+
+The performance tests print ``FIGURE NAME VALUE`` and fail when a value
+misses its target from the specification's section Performance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measurement
+     - Target
+   * - ``ni_latency_request_inject``, ``ni_latency_target_issue``,
+       ``ni_latency_response_inject``, ``ni_latency_answer``
+     - Worst of 12 transactions, one at a time, of each crossing, from the
+       starting handshake to the first cycle of the following valid
+     - at most 4 cycles
+   * - ``bandwidth_read``, ``bandwidth_write``
+     - 256 bursts of 16 beats on IDs 0 to 3 from tile 0 to tile 5, beats
+       over the cycles from the first acceptance to the last answer
+     - at least 0.85 beats per cycle
+   * - ``retire_40pct_cycles``
+     - Retirement of tile 6 while every master offers 0.4 data beats per
+       cycle in 4-beat bursts, from request to acknowledge
+     - at most 8,000 cycles
+   * - ``all_to_all_throughput``
+     - Data beats answered per tile and cycle of saturating random traffic
+     - reported only
+
+One run each of ``axi_perf_latency``, ``axi_perf_bandwidth_read``,
+``axi_perf_bandwidth_write`` and ``axi_perf_retire_load`` by
+``dv/run_tests.py``, with the seeds derived from the test names, gave these
+figures. ``axi_perf_all_to_all`` was not run for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - ``ni_latency_request_inject``
+     - 4
+   * - ``ni_latency_target_issue``
+     - 3, with the second header flit of ``FLIT_W`` 72
+   * - ``ni_latency_response_inject``
+     - 3
+   * - ``ni_latency_answer``
+     - 4
+   * - ``bandwidth_read``
+     - 0.926
+   * - ``bandwidth_write``
+     - 0.879
+   * - ``retire_40pct_cycles``
+     - 843
+
+Not yet verified
+~~~~~~~~~~~~~~~~
+
+The interface is not yet part of ``make coverage`` and ``make formal``.
+
+The message model leaves out AXI4 beats (so W ordering, ``W_BLOCKS`` and
+the target's staging blocks), response codes, the ordering rule and the chunk
+pacing, exclusive accesses, epoch pauses of the timers, dead-list overflow, a
+second initiator and ``ERR_SRC_DISABLED``, and it never combines initiator
+and target timeouts in one configuration. In its initiator configuration a
+target answers in one step, and the release never fires, because its mesh
+loses no completion. The slot pipeline models let only slot 0 time out, pick
+the lowest eligible slot instead of round robin, and leave out local answers,
+read blocks and the R start condition on them, W data, the ordering rule, the
+dead list, the release and the response codes. The retirement model leaves
+out timeouts, isolation, target slot limits, boot and a second request from a
+tile that is already disabled. These cases rest on the directed tests and the
+top-level testbench.
+
+The top-level testbench holds its own readings where the specification is
+silent, listed in ``dv/axi/README.rst`` (Assumptions): the crossing latency is
+counted to the first cycle of the following valid, an initiator timeout
+answer must reach the master within 24 cycles of the latest time-out the
+specification allows, a late slave answer counts once per B or R burst, a
+refused destination refuses every chunk, and ``ISOLATED_REQS`` counts one per
+single-chunk request. Its expected disabled set applies only the two
+formation rules, so the fault patterns of the tests avoid the partition and
+join rules, and a retirement that cuts the mesh or joins a region is not
+tested at the top. Except ``axi_smoke_default``, every test runs at
+``DATA_W`` 64 and ``FLIT_W`` 72, so the 256-bit data path and the macro
+build of the write-data buffer are reached only by that smoke test, the unit
+tests at the default width and ``ram_sizes``.

@@ -98,8 +98,8 @@ module bk_ni_req_rd
       slot_done_i[cur_index] == (CHUNK_W + 1)'(chunk_q);
   assign last_chunk = (CHUNK_W + 1)'(chunk_q) == look_chunks_i - (CHUNK_W + 1)'(1);
 
-  // A stopped read keeps reserving its blocks without sending, because the
-  // response side answers it only once every chunk holds a block.
+  // A stopped read walks through its remaining chunks without sending them.
+  // The response side grants their reservations at once without a block.
   assign advance = cur_valid_q && have && (stopped || (rule3_ok && out_free));
   assign send = advance && !stopped;
 

@@ -1,0 +1,913 @@
+Network interface microarchitecture
+===================================
+
+This document describes the units inside one network interface, ``bk_ni``,
+and the logic that ``bk_axi_noc`` adds around the two meshes. The behavior
+at the ports and registers is specified in ``ni.rst``, and the mesh itself in
+``interface.rst`` and ``microarchitecture.rst``. Types, tag and register
+offsets come from ``bk_axi_pkg``. Every figure below is read from the RTL at
+the default parameters of ``ni.rst`` unless a measurement is named.
+
+Unit structure
+--------------
+
+``bk_ni`` contains four units and a little glue of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Submodules
+     - Work
+   * - ``bk_ni_req``
+     - ``bk_ni_req_chan`` (one for AR, one for AW), ``bk_ni_req_rd``,
+       ``bk_ni_req_wr``
+     - Takes AR, AW and W from the master, checks the ordering rule,
+       allocates slots, splits bursts into chunks, buffers write data and
+       builds the request packets
+   * - ``bk_ni_rob``
+     - ``bk_ni_rob_pick`` (one for B, one for R), ``bk_ni_rob_rd``,
+       ``bk_ni_rob_timeout``
+     - Owns the slot table, takes completions from the response mesh and
+       refusal echoes from the request mesh, holds read data in the reorder
+       RAM, picks and delivers B and R in per-ID order, and runs the
+       initiator timeouts, generations and releases
+   * - ``bk_ni_tgt``
+     - ``bk_ni_tgt_in``, ``bk_ni_tgt_pack``, ``bk_ni_tgt_time``
+     - Takes requests from the request mesh, issues them to the tile's
+       slave, stages read data, builds the response packets, and runs the
+       target timeouts and isolation
+   * - ``bk_ni_regs``
+     -
+     - The interface window, the prescaler, the dead list, the release
+       pulse, the isolation state, the counters and the interrupt
+
+The glue in ``bk_ni`` holds the master out until both meshes have opened,
+arbitrates the request injection port between the read and write packet
+streams, and merges the event pulses that both sides count. The RAMs of
+``bk_ni_req_wr``, ``bk_ni_rob_rd`` and ``bk_ni_tgt`` are ``bk_ram``
+instances (section RAMs).
+
+``bk_axi_noc`` instantiates ``bk_rst_sync`` once for both meshes and every
+interface, the request mesh and the response mesh (two ``bk_noc`` with
+``MAX_LEN`` from ``ni_max_len``), one ``bk_ni`` per tile, the retirement
+sequencer ``bk_retire_seq`` and the APB window decode.
+
+Internal interfaces
+-------------------
+
+Slot and chunk numbers are ``SLOT_W`` (5) and ``CHUNK_W`` (4) bits wide
+whatever the build, and counts of chunks ``CHUNK_W + 1``.
+
+Slot table, from ``bk_ni_rob`` to ``bk_ni_req``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``slot_free[s]``
+     - Slot ``s`` holds no transaction, its current generation owes no
+       completion and its timeout is not waiting to be reported. Only such a
+       slot may be allocated.
+   * - ``slot_busy[s]``
+     - Slot ``s`` holds a transaction (``live_q``). The ordering check
+       compares only with busy slots.
+   * - ``slot_gen[s]``
+     - Current generation of slot ``s``, written into the tag of every chunk
+       sent
+   * - ``slot_stop[s]``
+     - Slot ``s`` holds a transaction that has timed out. Both engines send
+       no further chunk of it and drop its W beats.
+   * - ``slot_done[s]``
+     - Chunks of slot ``s`` completed so far, for the chunk pacing of a
+       non-modifiable INCR burst
+
+Allocation, sent chunks, reservations and W completion, from ``bk_ni_req``
+to ``bk_ni_rob``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``alloc_valid``, ``alloc_slot``
+     - One request is allocated this cycle, to the lowest free slot
+   * - ``alloc_kind``, ``alloc_id``, ``alloc_dst``, ``alloc_len``,
+       ``alloc_lock``
+     - Read or write, the master's ID, the destination tile, ``AxLEN`` and
+       ``AxLOCK`` of the allocated request
+   * - ``alloc_chunks``
+     - Chunks of the request, 1 to 16, and 0 for a local answer
+   * - ``alloc_local``, ``alloc_local_resp``
+     - The request is answered locally, with ``DECERR`` (no decode) or
+       ``SLVERR`` (dead destination)
+   * - ``sent_valid``, ``sent_slot``
+     - A chunk's head is offered for the first time this cycle. At most one
+       per cycle over both engines, so each sent chunk is reported on its
+       own.
+   * - ``rsv_valid``, ``rsv_ready``, ``rsv_slot``, ``rsv_chunk``
+     - Valid-ready request of one reorder block for one read chunk. The read
+       engine holds the request stable until it is granted. ``rsv_ready`` is
+       combinational from the block records.
+   * - ``rsv_active``, ``rsv_active_slot``
+     - The read engine is still reserving blocks for this slot. The answer
+       pick treats the slot as holding its blocks, so a read whose first
+       chunk returns before its last chunk is reserved can start.
+   * - ``wdone``, ``wdone_slot``
+     - The last W beat of the write in this slot has been taken, kept or
+       dropped. B is never offered before it.
+
+Request packets, from ``bk_ni_req`` to the injection arbiter of ``bk_ni``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``rd_pkt_tvalid``, ``rd_pkt_tready``, ``rd_pkt_tdata``,
+       ``rd_pkt_tlast``
+     - AXI4-Stream of read request packets, each held whole in the read
+       engine before its head is offered
+   * - ``wr_pkt_tvalid``, ``wr_pkt_tready``, ``wr_pkt_tdata``,
+       ``wr_pkt_tlast``
+     - The same for write request packets, whose beats are held in the
+       write-data buffer
+
+Release and drain, between ``bk_ni_rob`` and ``bk_ni``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``req_inj_idle``
+     - to ``bk_ni_rob``
+     - No request packet is part way into the request mesh (the injection
+       arbiter is not locked)
+   * - ``req_paused``, ``req_disabled``
+     - to ``bk_ni_rob``
+     - The tile's status in the request mesh
+   * - ``paused_i``
+     - to ``bk_ni_rob``
+     - The tile is paused in either mesh, which holds the initiator timers
+   * - ``req_inj_hold``
+     - from ``bk_ni_rob``
+     - A release is pending. The arbiter offers no new head, but finishes a
+       packet that has started.
+   * - ``drained``
+     - from ``bk_ni_rob``
+     - No transaction that sent a chunk while the tile was enabled in the
+       request mesh still waits for a completion of it. Goes into
+       ``idle_o.drained`` for the retirement sequencer.
+
+Register window, between ``bk_ni_regs`` and the units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``tick``
+     - regs, rob and tgt
+     - One-cycle pulse every ``PRESCALE + 1`` cycles, from a register
+   * - ``init_timeout``, ``tgt_timeout``
+     - regs, rob and tgt
+     - ``INIT_TIMEOUT`` and ``TGT_TIMEOUT``, 16 bits, 0 off
+   * - ``dead_valid``, ``dead_list``
+     - regs, req
+     - The four dead-list entries, compared with the destination of the
+       request being allocated
+   * - ``dead_insert``, ``dead_tile``
+     - rob, regs
+     - One timeout reported this cycle, with its destination
+   * - ``release_valid``, ``release_tile``
+     - regs, rob
+     - One-cycle pulse after a write of ``RELEASE``, with the tile written
+   * - ``release_pending``
+     - rob, regs
+     - A release waits, read as ``STATE[2]``
+   * - ``isolate``, ``isolate_cause``
+     - tgt, regs
+     - One-cycle pulse when an isolation trigger first fires, with its cause
+   * - ``isolated``
+     - regs, tgt
+     - The target is isolated, from ``ISOLATION[0]``
+   * - ``events``
+     - ``bk_ni``, regs
+     - One pulse per counted event (``ni_events_t``)
+   * - ``idle_o``
+     - ``bk_ni``, regs and ``bk_retire_seq``
+     - ``init_idle``, ``tgt_idle`` and ``drained`` of ``ni_idle_t``
+
+The target takes ``paused_i`` from the response mesh only.
+
+Event pulses, each registered in its unit before it reaches ``bk_ni``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Source
+     - Counter
+   * - ``request``
+     - ``bk_ni_req``, at each allocation
+     - ``REQUESTS``
+   * - ``response``
+     - ``bk_ni_rob``, at each B taken and each ``RLAST`` taken, one pulse per
+       cycle with the rest kept in a pending count
+     - ``RESPONSES``
+   * - ``refusal``
+     - ``bk_ni_rob`` (echo of a request) and ``bk_ni_tgt`` (echo of a
+       response)
+     - ``REFUSALS``
+   * - ``init_timeout``
+     - ``bk_ni_rob_timeout``, one per reported timeout
+     - ``INIT_TIMEOUTS``
+   * - ``tgt_timeout``
+     - ``bk_ni_tgt``
+     - ``TGT_TIMEOUTS``
+   * - ``late_drop``
+     - ``bk_ni_rob`` (late completion) and ``bk_ni_tgt`` (late answer of the
+       slave, once per burst or B)
+     - ``LATE_DROPS``
+   * - ``isolated_request``
+     - ``bk_ni_tgt``, per request taken in isolation
+     - ``ISOLATED_REQS``
+
+``bk_ni`` merges the refusals and late drops of both sides. When both sides
+pulse in one cycle, the second pulse waits in a backlog counter of
+``SLOT_W + CHUNK_W + 1`` bits and is counted in a later cycle.
+
+Request side
+------------
+
+Channel stages
+~~~~~~~~~~~~~~
+
+Each of AR and AW passes ``bk_ni_req_chan``, in two stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Input
+     - Two input registers, so that ``AxREADY`` comes from a flop at full
+       rate. On the way in the destination tile is decoded, the ``DECERR``
+       case found, the byte range within the 4 KB page computed (FIXED over
+       one beat, WRAP over the container, INCR from the aligned address to
+       the last byte, clamped to the page end) and the chunk count formed.
+   * - Check (stage B)
+     - The request under check. A conflict vector is formed as the request
+       enters: one bit per busy slot of the same channel that entered the
+       mesh and has the same ID and destination, where either request is
+       non-modifiable or the two byte ranges overlap. A bit is dropped when
+       its slot is freed. The request is blocked while a bit is set.
+
+The page and byte range are computed before the check, so that the adder
+stays out of the compare with every slot. The check also compares with the
+request that leaves stage B in the same cycle (``order_b``), whose slot is
+not busy until the next edge. A request that does not decode has no
+conflicts, and a locally answered slot never blocks (``slot_mesh_q``).
+
+Allocation
+~~~~~~~~~~
+
+One request is allocated per cycle. AR and AW alternate when both are ready
+(``prefer_write_q``), and the choice is made without the free slots, which
+arrive late from the slot table. The lowest free slot is taken. A write is
+ready only while its engine's queue has room. At allocation the request is
+compared with the dead list. A request that does not decode, or whose
+destination is listed, is allocated as a local answer with no chunks. The
+request's attributes are written into per-slot copies in ``bk_ni_req``,
+which the engines read to build chunk headers.
+
+Read engine
+~~~~~~~~~~~
+
+``bk_ni_req_rd`` queues the allocated reads in AR order (``NI_SLOTS``
+entries) and works on one read at a time. For each chunk it first reserves
+one reorder block, then builds the chunk's header from the slot copies and
+moves it into an output register, which cuts it into ``H`` flits. A chunk of
+a non-modifiable INCR burst after the first waits until ``slot_done`` equals
+its index. A stopped read steps through its remaining chunks without sending
+them, and ``bk_ni_rob`` grants their reservations at once without recording a
+block. A head not yet offered when its slot stops is discarded.
+
+Write engine and write-data buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bk_ni_req_wr`` takes W beats only while accepted AWs still owe beats. The
+credit counts ``AxLEN + 1`` per AW handshake and one down per W beat, and is
+sized for ``NI_SLOTS + 4`` bursts of 256 beats. W enters two input registers
+with ``WREADY`` from a flop. The allocated writes are queued in AW order, and
+the current write moves its beats into the write-data buffer.
+
+The buffer holds ``W_BLOCKS`` blocks of 16 beats, each beat the data and its
+strobes (``DATA_W + DATA_W/8`` bits), filled and sent in ring order. A block
+closes at its 16th beat or at the burst's last beat, and records its slot,
+chunk and last beat. Beats of a locally answered or stopped write are taken
+and dropped. A dropped beat abandons a partly filled block, which the next
+write fills again from its first beat. A closed block whose slot has stopped
+is skipped and freed.
+
+The send side loads the header of the oldest closed block into an output
+register. Header flits come from that register and beats from the buffer,
+which is read one beat ahead as the current flit leaves, so its output
+register holds the flit on offer. The block is freed with the read of its
+last beat. ``wdone`` pulses at the burst's last beat, kept or dropped.
+
+Head arbitration
+~~~~~~~~~~~~~~~~
+
+A new head of either engine is offered only after a grant that alternates
+between the engines, so at most one chunk counts as sent per cycle. A chunk
+counts as sent in the cycle its head is first offered on its engine's stream,
+which can be before the injection arbiter passes it to the mesh. Once
+offered, a head stays on offer until its packet has left.
+
+The injection arbiter in ``bk_ni`` alternates between read and write
+packets at packet boundaries and keeps its source from the first offered
+flit to the tail, so an offer is never withdrawn and packets never
+interleave. While a release is pending it offers no new head.
+
+Latency
+~~~~~~~
+
+Counted from the RTL, with the slot table free and the injection port idle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Read
+     - Write (AW allocated before its last W beat)
+   * - t
+     - AR handshake
+     - Last W beat taken
+   * - t+1
+     - Request moves into stage B, conflict vector written
+     - Beat stored, block closed
+   * - t+2
+     - Allocation
+     - Block loaded into the output register
+   * - t+3
+     - Engine holds the read, block reserved, header loaded
+     - Head offered to the request mesh
+   * - t+4
+     - Head offered to the request mesh
+     -
+
+Response side
+-------------
+
+Slot table
+~~~~~~~~~~
+
+``bk_ni_rob`` holds one entry per slot. The generation, owed counts and
+timers are kept in ``bk_ni_rob_timeout``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``live_q``
+     - The slot holds a transaction
+   * - ``kind_q``, ``id_q``, ``dst_q``, ``len_q``, ``lock_q``
+     - Read or write, ID, destination, ``AxLEN`` and ``AxLOCK``
+   * - ``local_q``, ``local_resp_q``
+     - Answered locally, with that response
+   * - ``total_q``, ``sent_q``, ``done_q``, ``rsv_q``
+     - Chunks of the burst, sent, completed and holding a reorder block
+   * - ``open_q``
+     - The head or the refusal echo of the read's first chunk has arrived as
+       its own
+   * - ``resp_q``
+     - Merged ``BRESP`` of the completed write chunks, starting at
+       ``EXOKAY`` for an exclusive access and ``OKAY`` otherwise
+   * - ``timed_out_q``
+     - The transaction has timed out
+   * - ``picked_q``
+     - The answer has been picked for delivery
+   * - ``dep_q[s]``
+     - One bit per slot holding an older answer of the same channel and ID
+   * - ``wdone_q``
+     - The write's last W beat has been taken
+   * - ``early_q``
+     - A chunk was sent while the tile was enabled in the request mesh
+   * - ``gen_q``
+     - Current generation
+   * - ``owed_q[g]``, ``owed_dst_q[g]``
+     - Completions still owed to generation ``g``, and the destination they
+       are owed from
+   * - ``timer_q``
+     - Ticks since the last progress
+   * - ``report_q``
+     - A timeout waits to be reported to the dead list and the counter
+
+Each of the ``ROB_BLOCKS`` reorder blocks has a record: valid, the slot and
+chunk it holds, the beats arrived and a refused bit.
+
+Completion intake
+~~~~~~~~~~~~~~~~~
+
+Refusal echoes from the request mesh's error channel are always taken, and
+take priority over the response mesh's ejection port, whose ``tready`` falls
+while an echo is offered. An echo or a response head is the slot's own when
+the slot is live, has not timed out and the tag's generation is the slot's
+(case CE2). Every other arrival is late and lowers ``owed_q`` of its tag's
+generation. A chunk completes at an own write response, an own echo, or the
+tail flit of an own read-data packet (case PICK-1). The beats of an own read
+packet are written into the chunk's block at ``{block, beat}``, with
+``EXOKAY`` turned into ``OKAY`` unless the read is exclusive. An echo of a
+read chunk marks its block refused.
+
+Reservation
+~~~~~~~~~~~
+
+A reservation takes the lowest free block and records the slot and chunk. A
+reservation for a slot that has timed out is granted at once and recorded
+nowhere, because the delivery may already have passed the chunk and waiting
+for a block could outlast the slot.
+
+Answer pick
+~~~~~~~~~~~
+
+A slot is a candidate when it is live, not yet picked, has no ``dep_q`` bit
+set and is ready:
+
+* a write is ready once its last W beat has been taken and it is local,
+  timed out or has every chunk completed;
+* a read is ready when it is local or timed out, or when the head of its
+  first chunk has arrived and every chunk holds a block or the read engine
+  is still reserving for it.
+
+``dep_q`` is written at allocation with every live slot of the same channel
+and ID, and a bit is cleared when its slot is freed. The pick runs in three
+stages, for B and for R each in its own ``bk_ni_rob_pick``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Candidates
+     - ``cand`` is formed from the slot table and registered (``cand_q``)
+   * - Pick
+     - Round robin over ``cand_q``, first above the last pick, without the
+       slot picked in the previous cycle (``mask_q``) and, for R, the slot in
+       delivery (``busy``). The pick is held in the pick register until the
+       delivery stage takes it, and sets ``picked_q``.
+   * - Delivery
+     - B is offered from the pick register, with ID and response registered
+       at the pick. R is streamed by ``bk_ni_rob_rd``.
+
+The pick register loads while it is empty or being taken, so for R the next
+answer is picked while the previous burst is still being delivered.
+
+The bypasses below keep a slot from waiting a cycle for a state that the
+table has not yet written, or from being taken twice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bypass
+     - Where
+     - Case
+   * - Same-cycle free
+     - ``dep_q`` at allocation
+     - A slot freed in the allocation cycle is not recorded as older.
+       Without it a ``dep_q`` bit outlives its slot and the ID hangs.
+   * - Leaving stage B
+     - ``order_b`` of ``bk_ni_req_chan``
+     - The request allocated in this cycle counts as a conflict for the one
+       entering stage B
+   * - Reservation in progress
+     - ``rsv_active`` in the read ready
+     - A read whose first chunk returned before its last block was reserved
+       starts
+   * - W done at allocation
+     - ``wdone_q`` at allocation
+     - The last W beat can arrive in the allocation cycle
+   * - Stale candidate
+     - ``mask_q`` of ``bk_ni_rob_pick``
+     - ``cand_q`` of the slot picked last cycle is one cycle stale
+   * - Completion over timeout
+     - progress in ``bk_ni_rob_timeout``
+     - A completion and a timeout of one slot in one cycle: the completion
+       is taken and the timeout waits
+
+R start and delivery
+~~~~~~~~~~~~~~~~~~~~
+
+A read starts toward the master as soon as it is picked, which can be at the
+head of its first chunk. ``bk_ni_rob_rd`` then issues one beat per cycle once
+the beat is available: data whose flit is in the block, or a zero beat with
+the local response, ``DECERR`` for a refused chunk or ``SLVERR`` for a chunk
+of a timed-out read that has no data. The RAM is read at the issue and the
+beat leaves from an output register, so ``RVALID`` can fall between beats
+when the data lags. A block is freed at the handshake of its chunk's last
+beat, and the slot at ``RLAST``. A timed-out read can start at once even
+while a chunk has no block, because such beats need no data (case CE3).
+
+Latency
+~~~~~~~
+
+Counted from the RTL, from the response head taken at the ejection port in
+cycle t: ``open_q`` or ``done_q`` is written at t+1, the candidate is
+registered and picked at t+2, B is offered at t+3, and the first R beat is
+issued at t+3 and offered at t+4.
+
+Timeouts, dead list and release
+-------------------------------
+
+Each slot's timer counts ticks while the tile is paused in neither mesh and
+the slot waits (live, not local, not timed out, chunks outstanding). It
+restarts at allocation, at a chunk sent, at an own completion, and in every
+cycle in which an own read packet of the slot is in the intake, so a timeout
+never meets a chunk half written. The slot times out at the first counted
+tick with the timer at ``INIT_TIMEOUT`` and no progress in that cycle.
+
+At the timeout the sent chunks that have not completed are owed to the
+current generation, with the slot's destination, and the generation flips.
+The slot is stopped, and its answer is offered through the per-ID order. The
+timeout is reported one per cycle, lowest slot first, as a dead-list insert
+and a counted event, and the slot stays out of allocation until it is
+reported. The dead list in ``bk_ni_regs`` enters a destination in the lowest
+empty entry unless it is listed, and sets the overflow bit when all four
+entries are taken.
+
+A write of ``RELEASE`` is kept in one of four pending entries, and a tile
+already pending is not entered twice. A fifth tile written while four are
+pending is lost, which ``a_release_room`` reports. The pending
+releases are applied together, clearing every owed count whose destination
+they name, once ``req_inj_idle`` is high, the request mesh does not pause the
+tile and no echo is offered, for three cycles in a row. The three cycles cover
+the ingress registers between an accepted head and its refusal (case CE1).
+
+Target
+------
+
+Intake
+~~~~~~
+
+``bk_ni_tgt_in`` takes request packets in three states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - ``INTAKE_HEAD``
+     - The first header flit is taken only with a free slot, or in
+       isolation with room in the isolation answer queue (two entries). At
+       the last header flit the request takes the lowest free slot, or
+       enters the queue in isolation.
+   * - ``INTAKE_DATA``
+     - Write beats go into a two-entry W queue toward the slave, only while
+       this write is the oldest that still owes W beats. Entering isolation
+       here stops the write and moves to ``INTAKE_DROP``.
+   * - ``INTAKE_DROP``
+     - The rest of the packet is taken and dropped
+
+A stopped write whose burst has started toward the slave is completed with
+beats whose strobes and data are zero, as ``WREADY`` allows. Its beats still
+queued behind the one on offer are cleared to zero as well, and the beat on
+offer stays as it is.
+
+Slots
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid_q``, ``write_q``
+     - The slot holds a request, and its channel
+   * - ``older_q[s]``
+     - Age matrix row: the slots that were valid when ``s`` was taken
+   * - ``tag_q``, ``src_q``, ``id_q``, ``beats_q``, ``attr_q``
+     - The request's tag, source tile, master ID, beats minus one and AXI4
+       attributes
+   * - ``issued_q``
+     - AR or AW has been loaded toward the slave
+   * - ``has_block_q``, ``block_q``
+     - The read holds a staging block, and which
+   * - ``rcount_q``
+     - R beats received
+   * - ``done_q``
+     - The slave's last R beat or B has arrived
+   * - ``due_q``
+     - An answer waits for the packetizer
+   * - ``answered_q``
+     - The answer has been handed to the packetizer
+   * - ``timed_out_q``
+     - The slot has timed out
+   * - ``keep_q``
+     - Beats of the answer that carry slave data, the rest ``SLVERR``
+   * - ``bresp_q``
+     - ``BRESP`` to send
+   * - ``w_done_q``, ``w_zero_q``
+     - The W burst has been passed on, and its remaining beats go with zero
+       strobes
+
+A slot is freed once the slave has answered and its answer has been handed
+over, in whichever order.
+
+Issue and staging blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+AR and AW are issued independently, each to the oldest unissued slot of its
+channel by the age matrix, from registers. An AR is issued only with a free
+staging block, which it reserves at the issue. A read that timed out before
+its issue still goes to the slave, without a block. The staging RAM holds
+``TGT_READ_BLOCKS`` blocks of 16 beats of data and ``RRESP``.
+
+Answer matching
+~~~~~~~~~~~~~~~
+
+``RREADY`` and ``BREADY`` are tied high, because every outstanding read holds
+a staging block or has been answered. R and B are registered once, then
+given to the oldest issued slot of the channel and extended ID that has not
+received its last beat or B, whether it has been answered or not. An R beat
+is written into the slot's block unless the slot has timed out. A late
+answer to a timed-out slot completes the slot and is counted as a late drop.
+
+Packetizer
+~~~~~~~~~~
+
+``bk_ni_tgt_pack`` picks one due answer at a packet boundary: round robin
+among reads and among writes, the head of the isolation queue taking part as
+one more requester of its class, and the two classes alternating. When the
+generator is idle the header flit is formed and pushed in the pick cycle.
+Beats up to ``keep_q`` are read from the staging RAM, which adds one stage in
+front of a two-entry output FIFO, and the later beats are ``SLVERR`` with
+zero data. The block is released with the read of the packet's last beat.
+
+Latency
+~~~~~~~
+
+Counted from the RTL: AR or AW is valid at the slave two cycles after the
+last header flit is taken (the slot is written, then the issue register). The
+response head is offered three cycles after the slave's last R beat or B
+(the answer register, the slot's ``due_q``, then the FIFO).
+
+Timeout and isolation
+~~~~~~~~~~~~~~~~~~~~~
+
+``bk_ni_tgt_time`` starts each slot's timer at intake and counts ticks while
+the tile is not paused in the response mesh, holding at ``TGT_TIMEOUT``. A
+slot times out when its timer has reached the limit while it waits for the
+slave (not timed out, not done, no answer due or given, no answer this
+cycle), one slot per cycle. At the timeout the beats received so far are
+kept and the answer becomes due. Three stall timers count ticks while AR, AW
+or W is held against a valid transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Trigger
+   * - ``ISO_AWREADY``
+     - AW held for ``TGT_TIMEOUT`` ticks, or a write slot timing out before
+       its AW was accepted
+   * - ``ISO_WREADY``
+     - W held for ``TGT_TIMEOUT`` ticks
+   * - ``ISO_ARREADY``
+     - AR held for ``TGT_TIMEOUT`` ticks, or a read slot timing out before
+       its AR was accepted
+   * - ``ISO_FULL``
+     - Every slot taken, the oldest slot timed out and a head waiting
+
+The first trigger is reported once as ``isolate`` with its cause, and
+``bk_ni_regs`` holds the state until software writes ``ISOLATION``.
+
+Registers
+---------
+
+``bk_ni_regs`` answers every access in its second access cycle from
+registers, which gives one wait state. A write takes effect in that cycle.
+The prescaler restarts its count when it reaches ``PRESCALE``, so a smaller
+value written mid-period ends the period at once. A counter written in the
+cycle of an event restarts from that event, and an interrupt status bit set in
+the cycle of its clear stays set. ``irq_o`` is registered.
+
+RAMs
+----
+
+``bk_ram`` has one write and one registered read port. A read of the word
+written at the same edge returns the old word. Up to 4,096 bits it is built
+from flops. Above that it is tiled from the 1R1W register files of the ASAP7
+PDK, whose simulation models are in ``rtl/asap7``. The one-port RAMs are not
+used, because a read and a write of one bank in one cycle would need a stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``DEPTH``
+     - Macro
+     - Tiling
+   * - up to 32
+     - ``fakeregfile_32x46`` (32 words of 46 bits)
+     - ``ceil(WIDTH/46)`` macros side by side
+   * - 33 to 64
+     - ``fakeregfile_64x64``
+     - ``ceil(WIDTH/64)`` macros side by side
+   * - above 64
+     - ``fakeregfile_128x64``
+     - ``ceil(WIDTH/64)`` macros per row, ``ceil(DEPTH/128)`` rows
+
+Unused columns are written with zero, and the read data of a row is selected
+by the row of the last read, kept in a register. The macros hold their output
+between reads, so no holding register follows them. Note that the macro
+build's output is unknown after reset until the first read, while the flop
+build's reads zero.
+
+.. list-table:: RAMs of one interface at the default parameters
+   :header-rows: 1
+
+   * - RAM
+     - ``WIDTH`` x ``DEPTH``
+     - Macros
+     - Bits used of the macros' bits
+   * - Reorder RAM (``bk_ni_rob_rd``)
+     - 258 x 256 (``DATA_W + 2``, ``ROB_BLOCKS * 16``)
+     - 10 ``fakeregfile_128x64``, 5 per row, 2 rows
+     - 66,048 of 81,920
+   * - Write-data buffer (``bk_ni_req_wr``)
+     - 288 x 32 (``DATA_W + DATA_W/8``, ``W_BLOCKS * 16``)
+     - 7 ``fakeregfile_32x46``
+     - 9,216 of 10,304
+   * - Target staging (``bk_ni_tgt``)
+     - 258 x 64 (``DATA_W + 2``, ``TGT_READ_BLOCKS * 16``)
+     - 5 ``fakeregfile_64x64``
+     - 16,512 of 20,480
+
+One interface therefore holds 22 macros, and the default 12x8 block 2,112. At
+``DATA_W`` 64 and ``FLIT_W`` 72, the width of most tests, the write-data
+buffer (72 x 32) is built from flops, the reorder RAM (66 x 256) from four
+``fakeregfile_128x64`` and the staging RAM (66 x 64) from two
+``fakeregfile_64x64``.
+
+Retirement sequencer
+--------------------
+
+``bk_retire_seq`` samples ``retire_req_i`` in the first cycle after reset as
+the boot set, which both meshes see as their request two cycles later. It
+then runs one retirement at a time, lowest tile index first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+     - Leaves when
+   * - ``SEQ_BOOT``
+     - Marks the boot set served, and acknowledges each of its tiles once
+       both meshes acknowledge it
+     - Both meshes have opened
+   * - ``SEQ_IDLE``
+     - Takes the lowest pending request, raises it on the request mesh and
+       records the request mesh's disabled set
+     - A request is pending
+   * - ``SEQ_REQ_MESH``
+     - Waits for the request mesh
+     - The request mesh acknowledges the tile
+   * - ``SEQ_DRAIN``
+     - Marks each newly disabled tile whose interface reads ``drained`` and
+       ``tgt_idle``. A tile seen idle stays so, because every ingress now
+       refuses packets to and from it.
+     - No tile is paused in the request mesh and every newly disabled tile
+       has been seen idle. Then raises the request on the response mesh.
+   * - ``SEQ_RSP_MESH``
+     - Waits for the response mesh
+     - The response mesh acknowledges the tile
+   * - ``SEQ_ACK``
+     - Raises ``retire_ack_o`` of the tile
+     - In the next cycle
+
+Requests and acknowledges are held until reset. Without ``RUNTIME_RETIRE`` no
+request is pending after boot.
+
+Assertions
+----------
+
+Every unit carries concurrent assertions. Comparisons with the previous
+cycle use registered copies instead of ``$past``, as in the mesh.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assertion groups
+   * - ``bk_ni``
+     - Nothing accepted before both meshes open, injection stable until its
+       handshake and never switching source inside a packet, read and write
+       packet streams held, known injection control, no head offered while a
+       release waits, event backlog bound
+   * - ``bk_ni_req``
+     - One allocation per cycle and only of a free slot, chunk count in
+       range, one new head per cycle, no chunk of a stopped or idle slot,
+       tag, source and generation of every sent head
+   * - ``bk_ni_req_chan``
+     - Request stable until ``AxREADY``, input register bound, allocation
+       only of a valid unblocked request, no reserved burst type, FIXED,
+       WRAP and exclusive bursts of at most 16 beats, INCR within 4 KB, WRAP
+       lengths
+   * - ``bk_ni_req_rd``
+     - Packet stable until taken, reservation stable until granted and only
+       for a busy slot, chunk in range, queue bound, no head of a stopped
+       slot, read packet length
+   * - ``bk_ni_req_wr``
+     - Packet stable, packet length against its header, header beats against
+       the block, ``WLAST`` on the burst's last beat, no W beat without an
+       accepted AW, credit and queue bounds, blocks in use, no buffer read
+       and write of one word in one cycle, no head of a stopped slot, W
+       stable until ``WREADY``
+   * - ``bk_ni_rob``
+     - Allocation of a free slot with the right chunk count, sent chunk and
+       reservation only for a live slot that needs one, reservation stable,
+       echo codes, tag slot in range and of the right kind, an own read chunk
+       has a block, write responses of one flit, read packet length, B stable,
+       a read answered only with every chunk complete or timed out, blocks
+       held only by live reads, slot counts in order, no live slot that owes
+       in its own generation
+   * - ``bk_ni_rob_pick``
+     - One-hot pick, only of a candidate, no take without a held pick
+   * - ``bk_ni_rob_rd``
+     - R stable until taken, one block per chunk, no block for a local read,
+       the slot in delivery never picked again
+   * - ``bk_ni_rob_timeout``
+     - Room for a release, a late completion only where one is owed, a
+       timeout only of a waiting slot and never over owed completions
+   * - ``bk_ni_tgt``
+     - AR and AW stable, ``RREADY`` high with a read outstanding, an answer
+       only after the slave's last beat or B or a timeout, kept beats within
+       the block, staging block count, age order, one pick of a due slot, an
+       owner for every R and B, ``RLAST`` and beat count, isolation queue
+       room, no staging read and write of one word in one cycle
+   * - ``bk_ni_tgt_in``
+     - W stable, write packet length against its burst, W in AW order, head
+       for this tile, packet end after the header of a read, a slot for every
+       request taken
+   * - ``bk_ni_tgt_pack``
+     - Response stable until taken, FIFO room, one grant per pick, kept
+       beats within the chunk
+   * - ``bk_ni_tgt_time``
+     - One timeout per cycle, none while off, isolation with a cause
+   * - ``bk_ni_regs``
+     - APB4 handshake: ``PENABLE`` with ``PSEL``, setup then access, request
+       held, ``PREADY`` only in an access, exactly one wait state,
+       ``PSLVERR`` with ``PREADY``
+   * - ``bk_ram``
+     - Known enables, addresses within ``DEPTH``
+   * - ``bk_retire_seq``
+     - Equal disabled sets when idle or acknowledging, one retirement at a
+       time, the response mesh asked only after the request mesh
+       acknowledged and the interfaces drained, acknowledge after both
+       meshes, requests and acknowledges held, known state
+   * - ``bk_axi_noc``
+     - One interface window selected, read mux on the accessed window, APB
+       transfer held, error answer of an unmapped window
+
+``bk_retire_seq`` also carries cover points of each step, and ``bk_ni`` and
+``bk_axi_noc`` cover a contended injection port, a counted event backlog and
+the three APB window outcomes.
+
+Differences from the slot pipeline model
+----------------------------------------
+
+The cycle model of the slot pipelines (``ni_pick.m``, described in the
+protocol models' README) keeps the rule of the specification for the answer
+pick: it makes no pick while a delivery is busy, and it makes a read ready at
+the tail of its first chunk. The RTL differs. It picks the next R answer while
+the previous burst is still being delivered, and keeps the slot in delivery
+and the slot picked in the previous cycle out of the pick with the masks
+``busy`` and ``mask_q``. It also makes a read ready at the head of its first
+chunk and lets each beat leave once its data flit is written. The model of
+this RTL variant is in ``dv/protocol`` as the configuration ``ni_pick_rtl``,
+and ``ni_pick_rtl_nomask`` removes ``mask_q`` and must fail with a slot
+picked twice.
+
+The other simplifications of that model still apply to the RTL: only slot 0
+times out, the model picks the lowest eligible slot where the RTL picks by
+round robin, its first chunk is sent in the allocation cycle where the RTL
+offers the first head two cycles after allocation, and it lets a write response be
+taken while a read-data packet is part way in, which the ejection stream of
+the RTL does not allow.
+
+Measured latency
+----------------
+
+``axi_perf_latency`` (``make test``) on 4x4 at ``DATA_W`` 64 and ``FLIT_W``
+72 measured, as the worst of 12 transactions, 4 cycles from the AR handshake
+or last W beat to the head offered, 3 from the head ejected to AR or AW at
+the slave, 3 from the slave's last R beat or B to the response head offered,
+and 4 from the response head ejected to the first R beat or B, against a
+bound of 4. The target-side figure includes the second header flit of that
+width.
