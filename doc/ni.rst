@@ -335,26 +335,34 @@ Target timeout
 ~~~~~~~~~~~~~~
 
 A slot whose slave has not answered ``TGT_TIMEOUT`` ticks after the request
-was taken (issued to the slave or still waiting for ``AWREADY`` or
-``ARREADY``) is answered ``SLVERR`` toward the initiator: a write with a B packet, a read
+was taken (issued to the slave, waiting for ``AWREADY`` or ``ARREADY``, or
+still queued in the target for a staging block or behind older requests) is
+answered ``SLVERR`` toward the initiator: a write with a B packet, a read
 with a full read-data packet in which the beats already received keep their
 data and response and the others are ``SLVERR`` with zero data. The slot
 stays in use until the slave answers, and that late answer is taken and
 dropped. A slave answer always pairs with the oldest outstanding slot of its
 channel and extended ID, answered or not, so the slave's own order decides
 which request an answer belongs to. ``TGT_TIMEOUT`` 0 turns the timeout off, and the count holds while
-the tile is paused in the response mesh.
+the tile is paused in the response mesh. Because the count starts when the
+request is taken, ``TGT_TIMEOUT`` must also cover the time that a request to
+a healthy slave waits behind a full table, up to ``TGT_SLOTS`` chunks of up to
+17 response flits each, which is longer while the response mesh is congested
+after an epoch.
 
 The target enters isolation when its slave holds ``AWREADY``, ``WREADY`` or
 ``ARREADY`` low against a valid transfer for ``TGT_TIMEOUT`` ticks, or when no
-slot is free and the oldest slot has timed out. A slot that times out before
-its request reached the slave also starts isolation, because its ``READY``
-has been held low. In isolation every further request is answered ``SLVERR``
+slot is free and the oldest slot has timed out. A slot that times out while its
+AR or AW is offered to the slave and not accepted also starts isolation,
+because its ``READY`` has been held low. A slot that times out while it still
+waits inside the target is answered but does not start isolation. In isolation every further request is answered ``SLVERR``
 without a slot and without reaching the slave, while the slots taken before
 are answered by their own timeout and never a second time,
 the rest of a write packet that was being streamed is taken and dropped, and a
 W burst already started toward the slave is completed with beats whose
-``WSTRB`` is zero, when the slave takes them. So the request mesh keeps
+``WSTRB`` is zero, when the slave takes them. Only the beat already offered
+when isolation begins keeps its data, because AXI4 does not allow it to
+change. So the request mesh keeps
 draining, and a retirement of the tile can finish. The ``ISOLATION`` register
 shows the state and its cause, and a write to it ends isolation.
 

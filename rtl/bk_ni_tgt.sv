@@ -690,7 +690,10 @@ module bk_ni_tgt
   // An answer of the slave in the same cycle wins, and the timeout waits
   assign timeout_wait = valid_q & ~timed_out_q & ~done_q & ~due_q & ~answered_q & ~r_match
       & ~b_match;
-  assign unaccepted = ~issued_q | ar_held_q | aw_held_q;
+  // Isolate only for a request offered to the slave and not taken. A request
+  // still queued for a staging block has not met the slave's READY, and one
+  // taken in the timeout cycle has reached the slave.
+  assign unaccepted = (m_arready_i ? '0 : ar_held_q) | (m_awready_i ? '0 : aw_held_q);
 
   bk_ni_tgt_time #(
     .TGT_SLOTS(TGT_SLOTS)

@@ -183,6 +183,20 @@ module bk_ni_tgt_in
   assign w_stop_o      = intake_q == INTAKE_DATA && isolated_i;
   assign w_stop_slot_o = intake_slot_q;
 
+  // Empty the stopped write's queued beats behind the one at the port, which
+  // must stay as offered. Only the newest entries can be that write's beats.
+  logic [QUEUE_DEPTH-1:0] wq_empty;
+  logic [     BEAT_W-1:0] stop_beats;
+
+  assign stop_beats = w_valid_i && w_slot_i == intake_slot_q ? w_beat_q : '0;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      wq_empty[i] = w_stop_o && i > 0 && i < 32'(wq_count_q)
+          && i + 32'(stop_beats) >= 32'(wq_count_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_beat_q <= '0;
@@ -217,8 +231,11 @@ module bk_ni_tgt_in
         wq_data_q[i] <= w_real ? req_ej_tdata_i[DATA_W-1:0] : '0;
         wq_strb_q[i] <= w_real ? req_ej_tdata_i[DATA_W+:STRB_W] : '0;
       end else if (w_pop && i < QUEUE_DEPTH - 1) begin
-        wq_data_q[i] <= wq_data_q[i+1];
-        wq_strb_q[i] <= wq_strb_q[i+1];
+        wq_data_q[i] <= wq_empty[i+1] ? '0 : wq_data_q[i+1];
+        wq_strb_q[i] <= wq_empty[i+1] ? '0 : wq_strb_q[i+1];
+      end else if (wq_empty[i]) begin
+        wq_data_q[i] <= '0;
+        wq_strb_q[i] <= '0;
       end
     end
   end
