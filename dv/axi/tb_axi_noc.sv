@@ -1520,6 +1520,7 @@ module tb_axi_noc
     ni_write(stuck, NI_REG_ISOLATION, 1);
     ni_expect(stuck, NI_REG_ISOLATION, 0, 32'hF, "ISOLATION after the write");
     env.expect_destination(stuck, MASK_NONE);
+    ni_write(stuck, NI_REG_TGT_TIMEOUT, 250);
     queue_random(8, TRAFFIC_MIXED, '1, TILES'(1) << stuck);
     wait_quiet("requests after isolation");
   endtask
@@ -1717,6 +1718,9 @@ module tb_axi_noc
     program_timeouts(3, 1000, 25);
     env.timeouts_possible     = 1'b1;
     env.zero_strobe_ok[stuck] = 1'b1;
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (tile != stuck) ni_write(tile, NI_REG_TGT_TIMEOUT, 250);
+    end
     if (reads) begin
       env.slave_knobs[stuck].never_read = 1'b1;
     end else begin
@@ -1755,7 +1759,7 @@ module tb_axi_noc
     traffic_t        traffic = TRAFFIC_MIXED;
     traffic.long_pct = 0;
     traffic.max_len  = 8;
-    traffic.gap_max  = 30;
+    traffic.gap_max  = 120;
     boot();
     random_knobs(1);
     program_timeouts(prescale, init_ticks, target_ticks);
