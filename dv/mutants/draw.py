@@ -22,7 +22,23 @@ UNITS = [
     ("turn_ctl", ("bk_turn_ctl.sv",), 3, 2),
     ("region", ("bk_region.sv",), 3, 1),
     ("epoch", ("bk_epoch.sv", "bk_ingress.sv", "bk_epoch_root.sv", "bk_epoch_apb.sv"), 5, 2),
+    ("ni_req", ("bk_ni_req.sv", "bk_ni_req_chan.sv", "bk_ni_req_rd.sv", "bk_ni_req_wr.sv"), 8, 4),
+    ("ni_rob", ("bk_ni_rob.sv", "bk_ni_rob_pick.sv", "bk_ni_rob_rd.sv", "bk_ni_rob_timeout.sv"),
+     9, 5),
+    ("ni_tgt", ("bk_ni_tgt.sv", "bk_ni_tgt_in.sv", "bk_ni_tgt_time.sv", "bk_ni_tgt_pack.sv"), 8, 4),
+    ("ni_regs", ("bk_ni_regs.sv",), 3, 1),
+    ("ni_top", ("bk_ni.sv", "bk_retire_seq.sv", "bk_axi_noc.sv", "bk_ram.sv"), 2, 1),
 ]
+
+# Top and file lists that elaborate a changed copy of each unit's files
+MESH_BUILD = ("bk_noc", ("bk_noc.f",))
+AXI_BUILD = ("bk_axi_noc", ("bk_noc.f", "bk_ram_models.f", "bk_axi_noc.f"))
+
+
+def build_of(file_name):
+    """Top and file lists of the design that holds an RTL file"""
+    return AXI_BUILD if Path(file_name).name.startswith(("bk_ni", "bk_retire", "bk_ram",
+                                                         "bk_axi")) else MESH_BUILD
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "caught_by"]
 
@@ -463,8 +479,11 @@ def builds(rtl, file_name, line_number, new_text, work):
     indent = original[:len(original) - len(original.lstrip())]
     lines[line_number - 1] = indent + new_text + ("\n" if original.endswith("\n") else "")
     target.write_text("".join(lines))
-    result = subprocess.run(["slang", "-q", "--top", "bk_noc", "-F", str(copy / "bk_noc.f")],
-                            capture_output=True, text=True)
+    top, lists = build_of(file_name)
+    command = ["slang", "-q", "--top", top]
+    for name in lists:
+        command += ["-F", str(copy / name)]
+    result = subprocess.run(command, capture_output=True, text=True)
     return result.returncode == 0
 
 

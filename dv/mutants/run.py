@@ -17,7 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.dont_write_bytecode = True
-from draw import UNITS, read_table, write_table  # noqa: E402
+from draw import UNITS, build_of, read_table, write_table  # noqa: E402
 
 COPIED = ("rtl", "dv", "tools")
 IGNORED = shutil.ignore_patterns("__pycache__", "*.pyc", "mutants.tsv")
@@ -50,9 +50,12 @@ def apply(row, tree):
     return None
 
 
+TEST_LISTS = (ROOT / "dv" / "tests.txt", ROOT / "dv" / "axi" / "tests.txt")
+
+
 def test_lines():
     lines = {}
-    for raw in (ROOT / "dv" / "tests.txt").read_text().splitlines():
+    for raw in "\n".join(path.read_text() for path in TEST_LISTS if path.exists()).splitlines():
         words = shlex.split(raw, comments=True)
         if words:
             lines[words[0]] = words
@@ -79,9 +82,12 @@ def run_command(command, cwd, log_path, timeout):
     return status
 
 
-def builds(tree, log_path):
-    command = ["bash", "tools/sim.sh", "--build", str(tree / "build" / "elab"), "--top", "bk_noc",
-               "-F", "rtl/bk_noc.f", "--lint-only"]
+def builds(tree, file_name, log_path):
+    top, lists = build_of(file_name)
+    command = ["bash", "tools/sim.sh", "--build", str(tree / "build" / "elab"), "--top", top,
+               "--lint-only"]
+    for name in lists:
+        command += ["-F", f"rtl/{name}"]
     return run_command(command, tree, log_path, 600) == 0
 
 
@@ -205,7 +211,7 @@ def main():
             error = apply(row, tree)
             if error:
                 outcome = ("stale", error)
-            elif not builds(tree, tree / "elab.log"):
+            elif not builds(tree, row["file"], tree / "elab.log"):
                 outcome = ("build error", f"see {tree / 'elab.log'}")
             else:
                 outcome = ("survived", " ".join(names))
