@@ -199,7 +199,9 @@ Acceptance
 ~~~~~~~~~~
 
 The interface takes AW and AR requests, and W beats in AW order. It takes a W
-beat only for an AW that it has accepted. A request needs a free slot (below),
+beat only for an AW that it has accepted. A request handshake only fills an
+input register of two entries per channel, so a request can be taken before
+it has a slot. A request needs a free slot (below) to go further,
 and a read also needs, for each chunk before the chunk is sent, a free
 read-data block. A write chunk is sent once its last W beat is held in one of
 the ``W_BLOCKS`` write-data blocks, and the block is freed as its packet

@@ -2213,10 +2213,13 @@ module tb_axi_noc
     env.expect_pair(a, slow, MASK_SLVERR);
     third = send(a, 1'b0, 1, slice_addr(a, slow, 128), 3, MASK_SLVERR);
     wait_answer(third);
+    // The AR handshake only fills the input register, which does not wait for
+    // a slot, so the local answer, which needs slot 0, is what must follow the
+    // first late answer
     $display(
-        "cycle %0d: first late answer at the slave in cycle %0d, local read accepted in cycle %0d",
-        cycle, first.chunks[0].done_cycle, third.accept_cycle);
-    if (!first.chunks[0].done || third.accept_cycle <= first.chunks[0].done_cycle) begin
+        "cycle %0d: first late answer at the slave in cycle %0d, local read answered in cycle %0d",
+        cycle, first.chunks[0].done_cycle, third.answer_cycle);
+    if (!first.chunks[0].done || third.answer_cycle <= first.chunks[0].done_cycle) begin
       fail("the local read took slot 0 while its generation still owed the first answer");
     end
     if (second.chunks[0].done) fail("the second late answer came before the local read");
