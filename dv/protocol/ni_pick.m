@@ -38,6 +38,17 @@ const
   -- from two timeouts back is taken as the slot's own.
   OWN_NEEDS_LIVE: true;
 
+  -- Build the answer pick and the R delivery as bk_ni_rob does. A pick is
+  -- made while the previous one is still delivered, a read is ready once the
+  -- head of its first chunk is taken, and a beat leaves once its data flit is
+  -- written. With false the model keeps the rule of the specification: no
+  -- pick while delivery is busy and a read ready at its first chunk's tail.
+  RTL_PICK: false;
+
+  -- Mask the slot picked in the previous cycle, whose registered candidate
+  -- bit is still set (RTL_PICK only)
+  PICK_MASK: true;
+
 type
   Slot: 0..SLOTS-1;
   Id: scalarset(2);
@@ -79,6 +90,18 @@ type
     valid: boolean;
     slot: Slot;
     beat: Chunk;
+    masked: boolean;
+    mask: Slot;
+  end;
+
+  -- Burst cursor and output register of bk_ni_rob_rd (RTL_PICK only). A
+  -- running burst always reads beat 1 next.
+  Stream: record
+    run: boolean;
+    run_slot: Slot;
+    out: boolean;
+    out_slot: Slot;
+    out_beat: Chunk;
   end;
 
   Intake: record
@@ -91,6 +114,7 @@ var
   slots: array [Slot] of SlotEntry;
   chan: array [Kind] of Channel;
   eject: Intake;
+  stream: Stream;
   legal: array [Event] of boolean;
   may_alloc: boolean;
   may_long: boolean;
@@ -117,12 +141,50 @@ begin
   return slots[s].done[0] & (!slots[s].long | slots[s].done[1]);
 end;
 
+-- Head of the first chunk taken (open_q)
+function opened(s: Slot): boolean;
+begin
+  return slots[s].done[0] | (eject.busy & eject.slot = s & eject.chunk = 0);
+end;
+
 function ready(s: Slot): boolean;
 begin
   if !slots[s].live then return false; end;
   if slots[s].timed_out then return true; end;
   if slots[s].kind = WR then return all_done(s); end;
+  if RTL_PICK then return opened(s); end;
   return slots[s].done[0];
+end;
+
+function candidate(c: Kind; s: Slot): boolean;
+begin
+  if !ready(s) then return false; end;
+  return !slots[s].picked & slots[s].kind = c
+         & !slots[s].dep[0] & !slots[s].dep[1] & !slots[s].dep[2];
+end;
+
+-- R beat that bk_ni_rob_rd can issue now, from the running burst first. A
+-- chunk is one data flit, so the block's arrived count moves with done.
+function beat_available(): boolean;
+var s: Slot; b: Chunk;
+begin
+  if stream.run then
+    s := stream.run_slot;
+    b := 1;
+  elsif chan[RD].valid then
+    s := chan[RD].slot;
+    b := 0;
+  else
+    return false;
+  end;
+  return slots[s].done[b] | slots[s].timed_out;
+end;
+
+function in_delivery(s: Slot): boolean;
+begin
+  if exists c: Kind do chan[c].valid & chan[c].slot = s end then return true; end;
+  if !RTL_PICK then return false; end;
+  return (stream.run & stream.run_slot = s) | (stream.out & stream.out_slot = s);
 end;
 
 function allocatable(s: Slot): boolean;
@@ -204,17 +266,35 @@ begin
     if sending(j) then may_send := true; end;
   end;
   may_beat := false;
-  if chan[RD].valid then
+  if RTL_PICK then
+    may_beat := stream.out;
+  elsif chan[RD].valid then
     s := chan[RD].slot;
     may_beat := slots[s].timed_out | slots[s].done[chan[RD].beat];
   end;
 
   may_clock := may_send | may_beat | chan[WR].valid;
-  for j: Slot do
-    if chan[RD].cand[j] | chan[WR].cand[j] then may_clock := true; end;
-    if ready(j) then
-      if !slots[j].picked & !slots[j].dep[0] & !slots[j].dep[1] & !slots[j].dep[2] then
-        may_clock := true;
+  if RTL_PICK then
+    -- Clock while draining only when the cycle changes a stage. A pick held
+    -- behind a beat that never becomes available must leave a state without a
+    -- successor, not one that repeats itself.
+    if beat_available() then may_clock := true; end;
+    for c: Kind do
+      if chan[c].masked then may_clock := true; end;
+      for j: Slot do
+        if chan[c].cand[j] != candidate(c, j) then may_clock := true; end;
+        if chan[c].cand[j] & !chan[c].valid & !(c = RD & stream.run & stream.run_slot = j) then
+          may_clock := true;
+        end;
+      end;
+    end;
+  else
+    for j: Slot do
+      if chan[RD].cand[j] | chan[WR].cand[j] then may_clock := true; end;
+      if ready(j) then
+        if !slots[j].picked & !slots[j].dep[0] & !slots[j].dep[1] & !slots[j].dep[2] then
+          may_clock := true;
+        end;
       end;
     end;
   end;
@@ -243,6 +323,7 @@ var
   prev: array [Slot] of SlotEntry;
   pch: array [Kind] of Channel;
   pin: Intake;
+  pst: Stream;
   freed: array [Slot] of boolean;
   cand: array [Kind] of array [Slot] of boolean;
   s: Slot;
@@ -253,10 +334,14 @@ var
   kind: Kind;
   flit: 0..15;
   timeout: boolean;
+  load: boolean;
+  r_take: boolean;
 begin
   prev := slots;
   pch := chan;
   pin := eject;
+  pst := stream;
+  r_take := false;
   for j: Slot do freed[j] := false; end;
 
   -- Split the mesh event
@@ -274,11 +359,7 @@ begin
   -- Register the candidates of the next cycle
   for c: Kind do
     for j: Slot do
-      hit := ready(j) & !prev[j].picked;
-      if hit then
-        hit := prev[j].kind = c & !prev[j].dep[0] & !prev[j].dep[1] & !prev[j].dep[2];
-      end;
-      cand[c][j] := hit;
+      cand[c][j] := candidate(c, j);
     end;
   end;
 
@@ -296,7 +377,7 @@ begin
   end;
 
   -- Deliver one R beat
-  if rdy % 2 = 1 then
+  if !RTL_PICK & rdy % 2 = 1 then
     s := pch[RD].slot;
     b := pch[RD].beat;
     assert prev[s].live & prev[s].kind = RD & prev[s].picked "R from a slot not picked";
@@ -317,6 +398,58 @@ begin
       undefine chan[RD].beat;
     else
       chan[RD].beat := 1;
+    end;
+  end;
+
+  -- Hand over the R beat on offer
+  if RTL_PICK & rdy % 2 = 1 then
+    s := pst.out_slot;
+    b := pst.out_beat;
+    assert prev[s].live & prev[s].kind = RD & prev[s].picked "R from a slot not picked";
+    assert prev[s].timed_out | prev[s].done[b] "R beat before its chunk";
+    if b = 0 then
+      for j: Slot do
+        assert !prev[s].older[j] "R overtakes an older read of its ID";
+      end;
+    end;
+    if b + 1 = chunks(s) then
+      assert prev[s].timed_out | all_done(s) "slot freed with a chunk owed";
+      freed[s] := true;
+    end;
+    stream.out := false;
+    undefine stream.out_slot;
+    undefine stream.out_beat;
+  end;
+
+  -- Issue the next beat into the output register. The reorder RAM is read
+  -- here, so the data flit must have been written at an earlier edge.
+  if RTL_PICK & (pst.run | pch[RD].valid) & (!pst.out | rdy % 2 = 1) then
+    if pst.run then
+      s := pst.run_slot;
+      b := 1;
+    else
+      s := pch[RD].slot;
+      b := 0;
+    end;
+    assert prev[s].live & prev[s].kind = RD & prev[s].picked "R from a slot not picked";
+    if prev[s].done[b] | prev[s].timed_out then
+      if !prev[s].timed_out & !prev[s].data[b] then
+        error "R beat read before its data flit was written";
+      end;
+      r_take := !pst.run;
+      if r_take then
+        chan[RD].valid := false;
+        undefine chan[RD].slot;
+      end;
+      stream.out := true;
+      stream.out_slot := s;
+      stream.out_beat := b;
+      stream.run := b + 1 < chunks(s);
+      if stream.run then
+        stream.run_slot := s;
+      else
+        undefine stream.run_slot;
+      end;
     end;
   end;
 
@@ -417,11 +550,49 @@ begin
     end;
   end;
 
+  -- Pick per channel as bk_ni_rob_pick does. The pick register loads when
+  -- it is empty or taken, and the registered candidates are masked with the
+  -- previous pick and the running burst.
+  if RTL_PICK then
+    for c: Kind do
+      load := !pch[c].valid | ((c = WR) ? rdy >= 2 : r_take);
+      hit := false;
+      if load then
+        for j: Slot do
+          if !hit & pch[c].cand[j]
+             & !(pch[c].masked & pch[c].mask = j)
+             & !(c = RD & pst.run & pst.run_slot = j) then
+            hit := true;
+            s := j;
+          end;
+        end;
+      end;
+      if hit then
+        if !prev[s].live | prev[s].picked then
+          error "slot picked twice";
+        end;
+        chan[c].valid := true;
+        chan[c].slot := s;
+        slots[s].picked := true;
+      elsif load then
+        chan[c].valid := false;
+        undefine chan[c].slot;
+      end;
+      chan[c].masked := hit & PICK_MASK;
+      if chan[c].masked then
+        chan[c].mask := s;
+      else
+        undefine chan[c].mask;
+      end;
+      chan[c].cand := cand[c];
+    end;
+  end;
+
   -- Pick per channel. The slot picked in the previous cycle is always the
   -- one in delivery, so pick_mask reduces to the delivery slot, and the
   -- stage does not pick while delivery is busy.
   for c: Kind do
-    if !pch[c].valid then
+    if !RTL_PICK & !pch[c].valid then
       hit := false;
       for j: Slot do
         if !hit & pch[c].cand[j] & !(pch[c].valid & pch[c].slot = j) then
@@ -435,7 +606,9 @@ begin
         end;
       end;
     end;
-    chan[c].cand := cand[c];
+    if !RTL_PICK then
+      chan[c].cand := cand[c];
+    end;
   end;
 
   -- Free at the end of delivery
@@ -480,8 +653,12 @@ begin
   for c: Kind do
     undefine chan[c];
     chan[c].valid := false;
+    chan[c].masked := false;
     for s: Slot do chan[c].cand[s] := false; end;
   end;
+  undefine stream;
+  stream.run := false;
+  stream.out := false;
   undefine eject;
   eject.busy := false;
   latched := false;
@@ -522,9 +699,12 @@ ruleset req: Request; aid: Id; send: boolean; rdy: Ready do
 end;
 
 -- Stop the master and the timers. A slot that cannot free stays so, so the
--- drain need only start between packets with both answer channels idle.
+-- drain need only start between packets with both answer channels idle. The
+-- RTL pick also waits until no candidate is registered.
 rule "drain"
-  !latched & !draining & !eject.busy & !chan[RD].valid & !chan[WR].valid
+  !latched & !draining & !eject.busy
+  & !chan[RD].valid & !chan[WR].valid & !stream.run & !stream.out
+  & (!RTL_PICK | forall c: Kind do forall s: Slot do !chan[c].cand[s] end end)
 ==>
   draining := true;
 end;
@@ -554,6 +734,13 @@ invariant "a live slot owes nothing in its own generation"
   forall s: Slot do (slots[s].live & !slots[s].timed_out) -> slots[s].owed[slots[s].gen] = 0 end;
 
 invariant "picked slot is in delivery"
-  forall s: Slot do (slots[s].live & slots[s].picked) ->
-    exists c: Kind do chan[c].valid & chan[c].slot = s end
-  end;
+  forall s: Slot do (slots[s].live & slots[s].picked) -> in_delivery(s) end;
+
+invariant "slot held by two answer stages"
+  RTL_PICK ->
+    forall s: Slot do
+      !(chan[WR].valid & chan[WR].slot = s
+        & ((chan[RD].valid & chan[RD].slot = s) | (stream.out & stream.out_slot = s)))
+      & !(chan[RD].valid & chan[RD].slot = s
+          & ((stream.run & stream.run_slot = s) | (stream.out & stream.out_slot = s)))
+    end;

@@ -32,6 +32,9 @@ MODELS = [
      "R beat read before its data flit was written"),
     ("ni_pick_tag", "ni_pick.m", {"OWN_NEEDS_LIVE": "false"},
      "late completion taken as the slot's own"),
+    ("ni_pick_rtl", "ni_pick.m", {"RTL_PICK": "true"}, None),
+    ("ni_pick_rtl_nomask", "ni_pick.m",
+     {"RTL_PICK": "true", "PICK_MASK": "false"}, "slot picked twice"),
     ("ni_retire", "ni_retire.m", {}, None),
 ]
 
