@@ -329,7 +329,10 @@ because an AXI4 slave answers one ID in order. R beats of different IDs may
 interleave. A read chunk's response packet is offered once its last beat is
 in its staging block, and the block is freed as the packet leaves. A B answer
 leaves as a one-flit packet. Read-data packets and B packets share the
-response mesh's injection port by round robin at packet boundaries. Refusal
+response mesh's injection port by round robin at packet boundaries. The ready
+read-data packets of different slots also take turns by round robin, and so
+do the ready B packets, so a ready packet waits for at most ``TGT_SLOTS - 1``
+packets of its own kind from other slots. Refusal
 echoes of the target's own answers (the initiator has been disabled) are
 counted and dropped.
 

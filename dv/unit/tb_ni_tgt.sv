@@ -18,6 +18,7 @@ module tb_ni_tgt;
   localparam coord_t HOME = '{y: 4'd2, x: 4'd3};
   localparam int unsigned MAX_REPORTS = 30;
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
+  localparam int unsigned PICK_MARGIN = 4;
 
   // Performance figures of the specification
   localparam int unsigned LATENCY_BOUND = 4;
@@ -72,6 +73,7 @@ module tb_ni_tgt;
     int unsigned              answer_cycle;
     axi_resp_e                bresp;
     answer_e                  answer;
+    int unsigned              passed;
 
     function ext_id_t ext_id();
       return {src, id};
@@ -252,6 +254,8 @@ module tb_ni_tgt;
   bit           slave_errors;
   int unsigned  prescale;
   int unsigned  err_percent;
+  bit           rsp_gated;
+  int unsigned  rsp_credits;
 
   // Results of the running test
   int unsigned  unpaused_ticks;
@@ -277,6 +281,7 @@ module tb_ni_tgt;
   int unsigned  last_answer_cycle;
   int unsigned  last_rsp_head_cycle;
   int unsigned  last_timeout_cycle;
+  int unsigned  most_passed;
 
   // Queues of the reference
   request_c     send_q               [$];
@@ -757,6 +762,32 @@ module tb_ni_tgt;
   flit_t       rsp_flits       [$];
   int unsigned rsp_offer_cycle;
   bit          rsp_offered;
+  int unsigned rsp_pop_cycles  [$];
+  int unsigned rsp_pick_floor;
+  bit          rsp_floor_known;
+
+  // Count the turns lost by every answer of the winner's class that waited at
+  // its pick. Slots take turns by round robin, so a waiting answer loses at
+  // most TGT_SLOTS - 1 turns to packets of other slots.
+  function automatic void count_passes(request_c winner);
+    if (winner.iso || timeouts_on || !rsp_floor_known) return;
+    foreach (live[key]) begin
+      request_c r;
+      r = live[key];
+      if (r.iso || r.write != winner.write || !r.slave_done) continue;
+      if (r.done_cycle + PICK_MARGIN > rsp_pick_floor) continue;
+      r.passed++;
+      if (r.passed > most_passed) most_passed = r.passed;
+      if (r.passed == TGT_SLOTS) begin
+        fail($sformatf(
+             "%0s %0d lost %0d turns to other slots after the slave answered",
+             r.write ? "write" : "read",
+             r.number,
+             r.passed
+             ));
+      end
+    end
+  endfunction
 
   function automatic void check_packet();
     head_t       head;
@@ -780,6 +811,7 @@ module tb_ni_tgt;
     r = live[key];
     live.delete(key);
     answered++;
+    count_passes(r);
     r.answer_cycle    = rsp_offer_cycle;
     last_answer_cycle = cycle;
     if (r.write) begin
@@ -863,7 +895,9 @@ module tb_ni_tgt;
     if (!rst_n) begin
       rsp_inj_tready <= 1'b0;
       rsp_flits.delete();
-      rsp_offered = 1'b0;
+      rsp_pop_cycles.delete();
+      rsp_offered     = 1'b0;
+      rsp_floor_known = 1'b0;
     end else begin
       if (rsp_inj_tvalid && rsp_flits.size() == 0 && !rsp_offered) begin
         rsp_offered         = 1'b1;
@@ -871,15 +905,29 @@ module tb_ni_tgt;
         last_rsp_head_cycle = cycle;
       end
       if (rsp_inj_tvalid && rsp_inj_tready) begin
+        // Bound the pick from below. The output FIFO and the RAM stage hold two
+        // flits, so a packet is picked no earlier than the pop of the third flit
+        // ahead of its header.
+        if (rsp_flits.size() == 0) begin
+          rsp_floor_known = rsp_pop_cycles.size() == 3;
+          if (rsp_floor_known) rsp_pick_floor = rsp_pop_cycles[0];
+        end
+        rsp_pop_cycles.push_back(cycle);
+        if (rsp_pop_cycles.size() > 3) void'(rsp_pop_cycles.pop_front());
+
         rsp_flits.push_back(rsp_inj_tdata);
         if (rsp_flits.size() > 1) r_flits_total++;
         if (rsp_inj_tlast) begin
           check_packet();
           rsp_flits.delete();
           rsp_offered = 1'b0;
+          if (rsp_credits > 0) rsp_credits--;
         end
       end
-      rsp_inj_tready <= $urandom_range(99, 0) < rsp_ready_percent;
+
+      // Grant whole packets by credit, or ready at random
+      if (rsp_gated) rsp_inj_tready <= rsp_credits > 0;
+      else rsp_inj_tready <= $urandom_range(99, 0) < rsp_ready_percent;
     end
   end
 
@@ -971,6 +1019,8 @@ module tb_ni_tgt;
     err_percent       = 0;
     paused            = 1'b0;
     timeout           = '0;
+    rsp_gated         = 1'b0;
+    rsp_credits       = 0;
   endtask
 
   task automatic start(string name);
@@ -987,6 +1037,7 @@ module tb_ni_tgt;
     echoes_sent     = 0;
     isolate_pulses  = 0;
     first_cause     = ISO_NONE;
+    most_passed     = 0;
     @(negedge clk);
     w_seen    = 0;
     w_stalled = 1'b0;
@@ -1479,6 +1530,55 @@ module tb_ni_tgt;
     if (count_slave != 100) fail($sformatf("%0d of 100 answered by the slave", count_slave));
   endtask
 
+  // Round robin among the slots of one class. Injection tready is held low until
+  // several answers wait, then raised for one packet at a time while new
+  // requests refill the freed slots. No waiting answer may lose more than
+  // TGT_SLOTS - 1 turns to packets of its class from other slots, as checked by
+  // count_passes.
+  task automatic test_round_robin(bit write);
+    int unsigned count;
+    int unsigned waited;
+    defaults();
+    start(write ? "round robin among B packets" : "round robin among read-data packets");
+    slave_errors = 1'b0;
+    rsp_gated    = 1'b1;
+    count        = 64;
+    fork
+      for (int n = 0; n < count; n++) begin
+        if (write) send(write_of(n % 4 + 1, tile(n % 3, 1), n % 4));
+        else send(read_of(n % 4 + 1, tile(n % 3, 1), n % 4));
+        while (send_q.size() > 2) @(posedge clk);
+      end
+      begin
+        repeat (200) @(posedge clk);
+
+        // Release one packet, then let the freed slot fill again
+        while (answered < count) begin
+          int unsigned answered_before;
+          answered_before = answered;
+          rsp_credits     = 1;
+          waited          = 0;
+          while (answered == answered_before && waited < 1000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (waited >= 1000) begin
+            fail("no packet within 1000 cycles of a credit");
+            break;
+          end
+          repeat (16) @(posedge clk);
+        end
+      end
+    join
+    rsp_gated = 1'b0;
+    drain(4000);
+    report();
+    $display("tb_ni_tgt: %0s: at most %0d turns lost by a waiting answer, bound %0d", test_name,
+             most_passed, TGT_SLOTS - 1);
+    if (count_slave != count)
+      fail($sformatf("%0d of %0d answered by the slave", count_slave, count));
+  endtask
+
   initial begin
     errors      = 0;
     cycle       = 0;
@@ -1507,6 +1607,8 @@ module tb_ni_tgt;
       test_pause();
     end
     test_reset();
+    test_round_robin(1'b0);
+    test_round_robin(1'b1);
 
     if (errors == 0 && $test$plusargs("no_timeouts")) begin
       $display("tb_ni_tgt: passed without the timeout cases");
