@@ -18,7 +18,7 @@ AXI_LISTS  := -F $(NOC_LIST) -F $(RTL_DIR)/bk_ram_models.f -F $(RTL_DIR)/bk_axi_
 SLANG_WAIVERS := -Wno-case-redundant-default
 
 # Units whose own tests pass, so their mutants run in make test
-MUTANT_UNITS := in_port route alloc xbar_out turn_ctl region epoch
+MUTANT_UNITS := in_port route alloc xbar_out turn_ctl region epoch ni_req ni_rob ni_tgt ni_regs ni_top
 
 # Shipped builds checked by lint and synthesis lint: name and parameters
 BUILDS     := small default static
