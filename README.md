@@ -1,4 +1,4 @@
-# Bukavu-NoC 1.0
+# Bukavu-NoC
 
 Bukavu-NoC is a 2D-mesh network on chip for large tiled accelerators. It is
 built from five-port wormhole routers without virtual channels, links from 64
@@ -33,10 +33,39 @@ traversal), and body flits follow at one per cycle. Credits return one cycle
 after a pop and may be spent in the cycle they arrive, so a FIFO depth of four
 carries back-to-back worms at full link rate.
 
-## Features in this release
+The mesh `bk_noc` is release 1.0. The AXI4 network interface and the
+two-mesh top `bk_axi_noc` (below) are new. They pass their tests, but they
+are not part of a release yet: their coverage, proofs, synthesis and layout
+have not been run.
+
+```
+   tile (x,y): AXI4 master            AXI4 slave
+        |  AW W AR       B R  ^          ^  AW W AR       B R  |
+        v                     |          |                     v
+   +-------------------------------------------------------------+
+   | bk_ni (x,y)                                                 |
+   |  bk_ni_req: acceptance, decode, ordering check, chunks,     |
+   |             write-data buffer, request packets              |
+   |  bk_ni_rob: slots, generations, reorder RAM, per-ID order,  |
+   |             timeouts, dead list                             |
+   |  bk_ni_tgt: target slots, extended IDs, staging blocks,     |
+   |             timeouts, isolation, response packets           |
+   |  bk_ni_regs: the interface window                           |
+   +-------------------------------------------------------------+
+        | requests ^ refusals          ^ requests   | responses
+        v          |                   |            v
+   +-------------------------+   +-------------------------+
+   | bk_noc: request mesh    |   | bk_noc: response mesh   |
+   +-------------------------+   +-------------------------+
+   bk_axi_noc: the two meshes, one bk_ni per tile, APB decode and the
+   retirement sequencer bk_retire_seq
+```
+
+## Features of the mesh (release 1.0)
 
 - Full mesh `bk_noc`: per-tile AXI4-Stream injection and ejection, error
-  responses, harvest fuse, retire request and acknowledge, and one APB4 port.
+  responses, harvest fuse, retire request and acknowledge, a registered
+  per-tile status output (disabled, paused), and one APB4 port.
 - Router pipeline with the static route computed at FIFO write, output
   selection that prefers an output no other worm holds, then more downstream
   credit, then an LFSR bit, with the choice frozen after eight waiting cycles,
@@ -50,8 +79,9 @@ carries back-to-back worms at full link rate.
   one-sided request), `BEAD_REST` (256 cycles after a move) and
   `BEAD_FENCE_LIMIT` (a fence not committed in 1,024 cycles is abandoned).
   Zero for all three gives the immediate rule of the paper.
-- Ingress with a registered head check: refusal of destinations outside the
-  mesh, of invalid lengths, of disabled destinations and of a disabled
+- Ingress with a registered head check: packets of up to `MAX_LEN` flits (16
+  to 31, default 16, reported in `BUILD1`), refusal of destinations outside
+  the mesh, of invalid lengths, of disabled destinations and of a disabled
   source, each with one error response. The header length is authoritative
   and a `tlast` mismatch is answered and counted.
 - Distributed fault-region formation over the control tree: both formation
@@ -82,7 +112,37 @@ carries back-to-back worms at full link rate.
   aborts, epoch phases, error codes, APB errors, window accesses, counter
   clear and freeze, joins, cuts, region types and ring positions.
 
-The specification is `doc/interface.rst`. The unit contracts, timing and
+## Features of the AXI4 network interface
+
+- `bk_axi_noc`: a request mesh and a response mesh of the same size and fault
+  set, one `bk_ni` per tile, harvest to both meshes, one APB4 port reaching
+  both meshes' windows and every interface window, and a retirement
+  sequencer that retires one tile at a time, first in the request mesh, then,
+  once the interfaces of the newly disabled tiles have drained, in the
+  response mesh, and checks that both meshes disable the same tiles.
+- Per tile an AXI4 slave port for the tile's master and an AXI4 master port to
+  the tile's slave with IDs extended by the source tile, every burst type,
+  lengths 1 to 256, narrow and unaligned transfers, strobes, exclusive
+  accesses end to end, and `AxPROT`, `AxQOS`, `AxREGION` and `AxCACHE`
+  carried to the target.
+- Bursts split into chunks of at most 16 beats counted from the first beat,
+  packets offered to a mesh only when every flit is held, and a read-data
+  block reserved for each read chunk before it is sent, so the response mesh
+  always drains.
+- Answers to the master in request order per ID, separately for reads and
+  writes, with no interleaving between read bursts, `DECERR` for addresses
+  that do not decode and for disabled destinations, and the ordering check
+  for same-ID requests to one destination.
+- Initiator timeouts with a prescaler, slot generations and owed-completion
+  counts, so that a late completion is never taken for a newer transaction,
+  a dead-destination list with clear and release, and target timeouts with
+  isolation of a slave that stops answering.
+- `bk_ram`, a 1R1W RAM wrapper: flops up to 4,096 bits and ASAP7
+  register-file macros above, with behavioural models of the macros.
+
+The specification of the mesh is `doc/interface.rst`, that of the network
+interface `doc/ni.rst`, its microarchitecture `doc/ni_microarchitecture.rst`,
+and its protocol models `dv/protocol/README.rst`. The unit contracts, timing and
 layout are in `doc/microarchitecture.rst`, routing and formation in
 `doc/routing.rst`, the verification plan in `doc/verification.rst`, the
 review findings and the tests that cover them in `doc/design_review.rst`, and
@@ -99,15 +159,17 @@ runs six targets:
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verible format check of every SystemVerilog file, Verilator `-Wall` and slang on the 3x3 64-bit build, the default 12x8 256-bit build, a 3x3 build without run-time retirement, and one router. Waivers with their reasons are in `lint/` and the Makefile. |
-| `make elab` | Synthesis lint of the three builds: no latch, loop, undriven or multiply driven net. |
-| `make test` | The reference-model tests and proofs, the register header check, and the simulation tests of `dv/tests.txt` (unit and top-level, directed and random on fixed seeds, backpressure, errors, reset under traffic, random initial state, assertions on, measured targets). |
+| `make lint` | Verible format check of every SystemVerilog file, Verilator `-Wall` and slang on the 3x3 64-bit build, the default 12x8 256-bit build, a 3x3 build without run-time retirement, one router, and the AXI top at 3x3 (`DATA_W` 64, `FLIT_W` 72) and at the default. Waivers with their reasons are in `lint/` and the Makefile. |
+| `make elab` | Synthesis lint of the three mesh builds and the two AXI top builds: no latch, loop, undriven or multiply driven net. |
+| `make test` | The reference-model tests and proofs, the register header check, the simulation tests of `dv/tests.txt` (mesh unit and top-level tests and the network interface's unit tests: directed and random on fixed seeds, backpressure, errors, reset under traffic, random initial state, assertions on, measured targets), and those of `dv/axi/tests.txt` on the AXI top. |
 | `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over `dv/coverage/tests.txt`, on the default, static-bead and no-retire builds. It fails below 90 % of lines or branches and on a missed cover point that is not listed with its reason. |
 | `make formal` | The SymbiYosys proofs of `dv/formal`. A failed, undecided or timed-out proof fails. |
-| `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy of the RTL and run against its test. |
+| `make mutants` | The 60 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), 30 in the mesh and 30 in the network interface, each applied to a copy of the RTL and run against its test. |
 
 `.ci/run` installs what these need and calls `make ci`. `make format`
-formats the SystemVerilog in place. Outside CI, `make model-sweep` checks
+formats the SystemVerilog in place. Outside CI, `make model` runs the Murphi
+models of the network interface's protocol (the package `rumur` must be
+installed), `make model-sweep` checks
 thousands of seeded fault patterns on seven mesh sizes, `make formal-long`
 runs the deeper proofs, `make synth` synthesizes the default mesh,
 `make synth-router` one router, and `make pnr` lays out one router and a
@@ -163,6 +225,32 @@ the model's channel-load bound at the initial beads:
 | Measured | 0.110 | 0.074 | 0.112 | 0.103 | 0.107 | 0.134 | 0.149 | 0.115 |
 | Model bound | 0.118 | 0.076 | 0.114 | 0.120 | 0.109 | 0.150 | 0.161 | 0.126 |
 
+### Network interface
+
+Measured by `make test` on the AXI top at 4x4 with `DATA_W` 64 and `FLIT_W`
+72 (tests of `dv/axi/tests.txt`):
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Latency at zero load, AR handshake or last W beat to request head offered | at most 4 cycles | @LAT_REQ@ | `make test` (`axi_perf_latency`) |
+| Latency at zero load, request head ejected to AR or AW at the slave | at most 4 cycles | @LAT_TGT@ | `make test` (`axi_perf_latency`) |
+| Latency at zero load, last R beat or B at the slave to response head offered | at most 4 cycles | @LAT_RSP@ | `make test` (`axi_perf_latency`) |
+| Latency at zero load, response head ejected to first R beat or B at the master | at most 4 cycles | @LAT_ANS@ | `make test` (`axi_perf_latency`) |
+| One initiator to one target, 16-beat INCR reads, 4 IDs | 0.85 beats per cycle | @BW_READ@ | `make test` (`axi_perf_bandwidth_read`) |
+| One initiator to one target, 16-beat INCR writes, 4 IDs | 0.85 beats per cycle | @BW_WRITE@ | `make test` (`axi_perf_bandwidth_write`) |
+| Retirement at 40 % load (0.4 data beats per master and cycle) | 8,000 cycles, nothing lost, no timeout | @RETIRE@ cycles, nothing lost, no timeout | `make test` (`axi_perf_retire_load`) |
+| All-to-all random traffic | reported | @ALL@ data beats per tile per cycle | `make test` (`axi_perf_all_to_all`) |
+
+At the default `FLIT_W` of 288 a write chunk of 16 beats is a packet of 17
+flits, so the request link carries at most 0.94 write beats per cycle; at
+`FLIT_W` 64 it is 19 flits and at most 0.842, below the target.
+
+The protocol models, run by `make model` on one core each:
+
+| Model | What it checks | States | Time |
+|---|---|---|---|
+@MODELS@
+
 ## Implementation
 
 Place and route on ASAP7 at 480 MHz (2083 ps), slow and fast corners
@@ -202,6 +290,10 @@ of the router is 161 ps late.
 
 ## Verification closure
 
+The figures of this section are those of the mesh. The network interface is
+not yet part of `make coverage` and `make formal`, and it has not been
+synthesized or laid out. Its planted faults are in `make mutants` (below).
+
 `make coverage` measured 96.5 % of the RTL's lines (963 of 998) and 98.0 %
 of its branches (533 of 544) over 47 tests on the default, static-bead and
 no-retire builds, with no line excluded, and 70 of 73 cover points hit. The
@@ -223,11 +315,18 @@ as concurrent assertions bound into every mesh test of `make test`.
 `make formal-long` takes the two-tile, free-input and cut proofs and each
 single harvested tile of the delivery proof deeper.
 
-The 30 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs, 15
-in control logic, spread over all seven units) run in `make mutants`: 27 are caught by their test, 2 are waived as equivalent with the reason in
-the table, and M25 is proven equivalent to the original by
+The 30 planted faults of the mesh in `dv/mutants/mutants.tsv` (deliberate
+test bugs, 15 in control logic, spread over all seven units) run in
+`make mutants`: 27 are caught by their test, 2 are waived as equivalent with
+the reason in the table, and M25 is proven equivalent to the original by
 `dv/mutants/equiv.py`, which holds as its invariant that every phase change
-clears the root's map step counter. No mutant survives.
+clears the root's map step counter. No mutant of the mesh survives.
+
+The 30 planted faults of the network interface (M37 to M66, 15 in control
+logic, drawn by `dv/mutants/draw.py` over its five units and written to the
+table before any of them ran) also run in `make mutants`: 27 are caught by
+their test, and three survive and are listed with their reasons (Known
+issues).
 
 ## Known issues
 
@@ -253,3 +352,20 @@ flit, and none hangs a block whose tiles keep the rules of the specification.
 | Coverage gaps | The bead controller's own testbench does not compile in the coverage simulator, so the abort cover point is reached only in `make test` and the bead proof. Two detour cover points of the route testbench are not reached, one of them for a reason not yet found (`dv/coverage/known_misses.txt`). |
 | Equivalence of the routed mesh | It is proven with the checker's control rule off, because with the rule on the proof is undecided on the reset synchronizer, so glitches on the mesh's reset tree are not checked. The router is proven with the rule on. |
 | Hold padding | Most of the buffers that the layout adds pad hold on input ports, whose minimum delay of 100 ps is shorter than the clock tree. |
+
+The network interface and the AXI top are not released. Their known issues,
+read against the same rule:
+
+| Item | Reason |
+|---|---|
+| A refusal can arrive after a release | The release of a destination waits until the interface's injection port holds no packet, the request mesh's ingress of the tile is not paused and no refusal echo waits (doc/ni.rst, Timeouts). A head that the ingress has taken into its register but not yet checked, because the local input port has no credit, is not visible to the interface. Its refusal can come after the release, find nothing owed (an assertion fires in simulation), and after one more timeout of that slot in the same generation be taken for a newer transaction's completion. This is a possible data corruption, found by reading the design, not by a test. The fix needs a signal from the mesh's ingress. |
+| Owed completions of a retired tile | A slot of a retired tile whose timed-out transaction still owes completions stays out of use, because the answers to the tile are refused by the response mesh. Software releases them on the retired tile's own interface (doc/ni.rst, Timeouts). Until it does, the retired tile's master can run out of slots and wait. |
+| A fifth pending release is ignored | Four releases of different destinations can wait at once. A fifth is dropped, with an assertion in simulation. Software reads `STATE[2]` before it writes one. |
+| Target timeouts count from intake | A request that waits in a healthy target behind a full table, or behind the backlog of a response mesh that an epoch paused, counts toward `TGT_TIMEOUT`. A timeout shorter than that wait answers healthy requests with `SLVERR`. The tests choose their timeouts and loads so that healthy targets do not time out, and the specification states how long the timeout must be. |
+| Write bandwidth at `FLIT_W` 64 | Three header flits limit one initiator's writes to 0.842 beats per cycle, below the 0.85 target. The target is met at the default and at `FLIT_W` 72. |
+| Slot pipeline model near its time limit | The configuration of the slot pipeline model that follows the RTL's pick (`ni_pick_rtl`) runs in about 250 to 280 s of the 300 s that `make model` allows, so a slower machine can end it as a time-out, which fails. |
+| Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
+| Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
+| No coverage, proofs, synthesis or layout of the interface | `make coverage`, `make formal`, `make synth` and `make pnr` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
+| Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
+
