@@ -1075,7 +1075,7 @@ found in ``dv/protocol/counterexamples.rst``.
    * - Configuration
      - Model
      - Checks
-   * - ``ni_message_initiator``, ``ni_message_target``, ``ni_message_order``
+   * - ``ni_message_refusals``, ``ni_message_local``, ``ni_message_target``, ``ni_message_order``
      - One initiator, two targets and a mesh that reorders
      - Per-ID answer order, exactly one answer per request, completions of
        the slot's own transaction only, late completions owed, slave answers

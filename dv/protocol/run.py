@@ -18,7 +18,8 @@ TIME_LIMIT_S = 300
 # expected to fail must report. Files of dv/protocol that no entry names run
 # once with their own constants.
 MODELS = [
-    ("ni_message_initiator", "ni_message.m", {}, None),
+    ("ni_message_refusals", "ni_message.m", {"UNDECODED": "false"}, None),
+    ("ni_message_local", "ni_message.m", {"FAULTS": "false"}, None),
     ("ni_message_target", "ni_message.m",
      {"INIT_TIMEOUT": "false", "TGT_TIMEOUT": "true", "TGT_TABLE": "true",
       "UNDECODED": "false", "READ_CHUNKS": "1"}, None),

@@ -245,11 +245,21 @@ At the default `FLIT_W` of 288 a write chunk of 16 beats is a packet of 17
 flits, so the request link carries at most 0.94 write beats per cycle; at
 `FLIT_W` 64 it is 19 flits and at most 0.842, below the target.
 
-The protocol models, run by `make model` on one core each:
+The protocol models, run by `make model` on one core each of the 8-core
+build machine, with the other cores busy except for `ni_message_refusals`
+and `ni_message_local`, which ran alone:
 
 | Model | What it checks | States | Time |
 |---|---|---|---|
-@MODELS@
+| `ni_message_refusals` | Message model: one initiator, two targets and a reordering mesh, with initiator timeouts, generations, refusals, release and the dead list | 3,646,958 | 189 s |
+| `ni_message_local` | The same without refusals, with local answers of undecoded addresses | 718,500 | 30 s |
+| `ni_message_target` | Target slots, target timeouts, slaves that stall or never answer, isolation | 370,936 | 20 s |
+| `ni_message_order` | Per-ID order with 3 slots and 4 requests | 622,072 | 33 s |
+| `ni_message_n5` | Witness of finding N5, must fail its witness invariant | 330,703 | 11 s (fails as expected) |
+| `ni_pick` | Cycle model of the slot pipelines as first planned | 1,335,813 | 172 s |
+| `ni_pick_rtl` | The same pipelines as the RTL picks, during delivery with a mask | 2,005,173 | 243 s |
+| `ni_pick_head`, `ni_pick_tag`, `ni_pick_rtl_nomask` | Witnesses of cases PICK-1, CE2 and the missing mask, each must fail | 14,463, 252,466, 9,138 | under 23 s (fail as expected) |
+| `ni_retire` | Retirement over the two meshes with a neighbour disabled and requests in flight | 413,046 | 12 s |
 
 ## Implementation
 
@@ -363,7 +373,7 @@ read against the same rule:
 | A fifth pending release is ignored | Four releases of different destinations can wait at once. A fifth is dropped, with an assertion in simulation. Software reads `STATE[2]` before it writes one. |
 | Target timeouts count from intake | A request that waits in a healthy target behind a full table, or behind the backlog of a response mesh that an epoch paused, counts toward `TGT_TIMEOUT`. A timeout shorter than that wait answers healthy requests with `SLVERR`. The tests choose their timeouts and loads so that healthy targets do not time out, and the specification states how long the timeout must be. |
 | Write bandwidth at `FLIT_W` 64 | Three header flits limit one initiator's writes to 0.842 beats per cycle, below the 0.85 target. The target is met at the default and at `FLIT_W` 72. |
-| Slot pipeline model near its time limit | The configuration of the slot pipeline model that follows the RTL's pick (`ni_pick_rtl`) runs in about 250 to 280 s of the 300 s that `make model` allows, so a slower machine can end it as a time-out, which fails. |
+| Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
 | No coverage, proofs, synthesis or layout of the interface | `make coverage`, `make formal`, `make synth` and `make pnr` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
