@@ -232,14 +232,14 @@ Measured by `make test` on the AXI top at 4x4 with `DATA_W` 64 and `FLIT_W`
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Latency at zero load, AR handshake or last W beat to request head offered | at most 4 cycles | @LAT_REQ@ | `make test` (`axi_perf_latency`) |
-| Latency at zero load, request head ejected to AR or AW at the slave | at most 4 cycles | @LAT_TGT@ | `make test` (`axi_perf_latency`) |
-| Latency at zero load, last R beat or B at the slave to response head offered | at most 4 cycles | @LAT_RSP@ | `make test` (`axi_perf_latency`) |
-| Latency at zero load, response head ejected to first R beat or B at the master | at most 4 cycles | @LAT_ANS@ | `make test` (`axi_perf_latency`) |
-| One initiator to one target, 16-beat INCR reads, 4 IDs | 0.85 beats per cycle | @BW_READ@ | `make test` (`axi_perf_bandwidth_read`) |
-| One initiator to one target, 16-beat INCR writes, 4 IDs | 0.85 beats per cycle | @BW_WRITE@ | `make test` (`axi_perf_bandwidth_write`) |
-| Retirement at 40 % load (0.4 data beats per master and cycle) | 8,000 cycles, nothing lost, no timeout | @RETIRE@ cycles, nothing lost, no timeout | `make test` (`axi_perf_retire_load`) |
-| All-to-all random traffic | reported | @ALL@ data beats per tile per cycle | `make test` (`axi_perf_all_to_all`) |
+| Latency at zero load, AR handshake or last W beat to request head offered | at most 4 cycles | 4 | `make test` (`axi_perf_latency`) |
+| Latency at zero load, request head ejected to AR or AW at the slave | at most 4 cycles | 3 | `make test` (`axi_perf_latency`) |
+| Latency at zero load, last R beat or B at the slave to response head offered | at most 4 cycles | 3 | `make test` (`axi_perf_latency`) |
+| Latency at zero load, response head ejected to first R beat or B at the master | at most 4 cycles | 4 | `make test` (`axi_perf_latency`) |
+| One initiator to one target, 16-beat INCR reads, 4 IDs | 0.85 beats per cycle | 0.926 | `make test` (`axi_perf_bandwidth_read`) |
+| One initiator to one target, 16-beat INCR writes, 4 IDs | 0.85 beats per cycle | 0.879 | `make test` (`axi_perf_bandwidth_write`) |
+| Retirement at 40 % load (0.4 data beats per master and cycle) | 8,000 cycles, nothing lost, no timeout | 843 cycles, nothing lost, no timeout | `make test` (`axi_perf_retire_load`) |
+| All-to-all random traffic | reported | 0.333 data beats per tile per cycle | `make test` (`axi_perf_all_to_all`) |
 
 At the default `FLIT_W` of 288 a write chunk of 16 beats is a packet of 17
 flits, so the request link carries at most 0.94 write beats per cycle; at
