@@ -176,10 +176,11 @@ runs the deeper proofs, `make synth` synthesizes the default mesh,
 3x3 mesh with the equivalence and gate-level checks.
 
 `make ci` holds 136 reference-model tests and 5 exhaustive model proofs, the
-register header check, 155 simulation tests (146 pass, and 9
-throughput measurements are known issues), 47 coverage tests, 15 proofs and
-30 mutants. `.ci/run` took 1,379 s on a clean clone with an empty home
-folder on an 8-core machine, closing with `ci: 379 passed, 0 failed`.
+register header check, 175 simulation tests of `dv/tests.txt` (166 pass, and
+9 throughput measurements of the mesh are known issues), 38 tests of the AXI
+top, 47 coverage tests, 15 proofs and 60 mutants. `.ci/run` took 2,863 s on a
+clean clone with an empty home folder on an 8-core machine, closing with
+`ci: 464 passed, 0 failed`.
 
 ## Measured results
 
@@ -378,4 +379,5 @@ read against the same rule:
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
 | No coverage, proofs, synthesis or layout of the interface | `make coverage`, `make formal`, `make synth` and `make pnr` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
 | Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
+| `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
 
