@@ -129,12 +129,17 @@ Ports of bk_noc
    * - ``tile_status_o``
      - out
      - per tile x 2
-     - ``tile_status_t``, both bits from registers. Bit 0 ``disabled``: the
-       tile is disabled in this mesh (harvested, retired, sacrificed or
+     - ``tile_status_t``, all three bits from registers. Bit 0 ``disabled``:
+       the tile is disabled in this mesh (harvested, retired, sacrificed or
        absorbed), the state that the ``STATUS`` register of its router window
        shows. Bit 1 ``paused``: the tile's ingress is closed by boot or by an
        epoch. The cycles in which they change are given in sections Reset and
-       Retirement.
+       Retirement. Bit 2 ``busy``: the ingress holds a beat that it has taken
+       from the tile and not yet passed to the router or dropped, or an error
+       response that the tile has not yet taken. ``busy`` is high in exactly
+       the cycles in which this holds, from the cycle after the beat's
+       handshake on the injection port, so a refusal of a packet whose beats
+       the ingress has taken can still come only while ``busy`` is high.
    * - ``paddr_i``
      - in
      - 20
@@ -399,7 +404,8 @@ before it, must not be offered again after it.
      - Rises one cycle before the tile's ``inj_tready_o`` at the end of boot
        for a tile whose ``retire_req_i`` was high at the end of reset
    * - ``tile_status_o``
-     - ``paused`` high, ``disabled`` low until the fault set is sampled
+     - ``paused`` high, ``disabled`` and ``busy`` low until the fault set is
+       sampled
      - ``disabled`` is high from the fourth rising edge of ``clk_i`` after
        ``rst_ni`` rises for a tile whose ``harvest_i`` or ``retire_req_i`` is
        high at the end of reset. ``paused`` falls in the cycle in which

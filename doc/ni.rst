@@ -303,15 +303,23 @@ you may write only once the destination is disabled in both meshes, because a
 retired tile's completions can no longer arrive. The release waits, shown as
 ``STATE[2]``, until no refusal of a chunk to that destination can still come:
 no packet is part way into the request mesh, the tile's request-mesh ingress
-is not paused and no refusal echo is waiting, for three cycles in a row.
-Meanwhile the interface offers no request packet (case CE1). A slot whose
+is not paused and not busy (it holds no beat that it has not yet forwarded
+or refused and no error response, bit ``busy`` of the mesh's tile status),
+and no refusal echo is waiting, for three cycles in a row. Meanwhile the
+interface offers no request packet (case CE1). Without the ``busy`` condition
+a head that the ingress holds while its local input port has no credit could
+be refused after the release, and its echo could later be taken for a newer
+transaction of the same slot (case CE4). A slot whose
 current generation owes completions stays out of use until they arrive or are
 released. A release is only needed for a destination that can lose
 completions, such as a target that never answers while its own timeout is
 off. You may also release any destination on the interface of a tile that is
 itself disabled in both meshes, because answers to it can no longer arrive.
-Up to four releases of different destinations wait at once, and a release
-written while four wait is ignored, so read ``STATE[2]`` first.
+Up to four releases of different destinations wait at once. A release of a
+destination that already waits joins that release. A release of another
+destination written while four wait ends with ``pslverr_o``, changes no
+state and is counted in ``RELEASE_REFUSALS``, so you should read
+``STATE[2]`` first or write it again after an error.
 
 Target
 ------
@@ -339,30 +347,33 @@ counted and dropped.
 Target timeout
 ~~~~~~~~~~~~~~
 
-A slot whose slave has not answered ``TGT_TIMEOUT`` ticks after the request
-was taken (issued to the slave, waiting for ``AWREADY`` or ``ARREADY``, or
-still queued in the target for a staging block or behind older requests) is
-answered ``SLVERR`` toward the initiator: a write with a B packet, a read
-with a full read-data packet in which the beats already received keep their
-data and response and the others are ``SLVERR`` with zero data. The slot
-stays in use until the slave answers, and that late answer is taken and
-dropped. A slave answer always pairs with the oldest outstanding slot of its
-channel and extended ID, answered or not, so the slave's own order decides
-which request an answer belongs to. ``TGT_TIMEOUT`` 0 turns the timeout off, and the count holds while
-the tile is paused in the response mesh. Because the count starts when the
-request is taken, ``TGT_TIMEOUT`` must also cover the time that a request to
-a healthy slave waits behind a full table, up to ``TGT_SLOTS`` chunks of up to
-17 response flits each, which is longer while the response mesh is congested
-after an epoch.
+A slot's target timer starts when the slave takes its request: at the
+``AR`` handshake for a read, and for a write at the later of the ``AW``
+handshake and the handshake of the chunk's last W beat. A slot whose slave has
+not completed its answer (the beat with ``RLAST``, or B) ``TGT_TIMEOUT``
+ticks after its timer started is answered ``SLVERR`` toward the initiator: a
+write with a B packet, a read with a full read-data packet in which the beats
+already received keep their data and response and the others are ``SLVERR``
+with zero data. The slot stays in use until the slave answers, and that late
+answer is taken and dropped. A slave answer always pairs with the oldest
+outstanding slot of its channel and extended ID, answered or not, so the
+slave's own order decides which request an answer belongs to.
+``TGT_TIMEOUT`` 0 turns the timeout off, and the count holds while the tile is
+paused in the response mesh. The bounds of the initiator timer apply with
+``TGT_TIMEOUT`` in place of ``INIT_TIMEOUT``. A request that waits inside the
+target (behind a full table, for a staging block, behind older requests, or
+for ``AWREADY``, ``WREADY`` or ``ARREADY``) does not count toward its timeout,
+so a healthy slave whose answers take less than ``TGT_TIMEOUT`` ticks is never
+answered ``SLVERR``, however long its requests queue. That wait is bounded by
+the isolation triggers below.
 
 The target enters isolation when its slave holds ``AWREADY``, ``WREADY`` or
 ``ARREADY`` low against a valid transfer for ``TGT_TIMEOUT`` ticks, or when no
-slot is free and the oldest slot has timed out. A slot that times out while its
-AR or AW is offered to the slave and not accepted also starts isolation,
-because its ``READY`` has been held low. A slot that times out while it still
-waits inside the target is answered but does not start isolation. In isolation every further request is answered ``SLVERR``
+slot is free and the oldest slot has timed out. In isolation every further request is answered ``SLVERR``
 without a slot and without reaching the slave, while the slots taken before
-are answered by their own timeout and never a second time,
+are answered by their own timeout and never a second time (in isolation the
+timer of a slot whose request the slave has not taken runs as well, from the
+first cycle of isolation),
 the rest of a write packet that was being streamed is taken and dropped, and a
 W burst already started toward the slave is completed with beats whose
 ``WSTRB`` is zero, when the slave takes them. Only the beat already offered
@@ -470,7 +481,8 @@ with ``pslverr_o``. Writes take all four bytes.
      - WO
      - 0
      - Write ``{y, x}`` in [7:0]: forget the completions owed by that
-       destination. Reads 0.
+       destination. Reads 0. A write of a new destination while four
+       releases wait ends with ``pslverr_o`` (section Timeouts).
    * - 0x01C
      - ``ISOLATION``
      - RW
@@ -533,6 +545,12 @@ with ``pslverr_o``. Writes take all four bytes.
      - RW
      - 0
      - Requests answered in isolation
+   * - 0x05C
+     - ``RELEASE_REFUSALS``
+     - RW
+     - 0
+     - ``RELEASE`` writes refused with ``pslverr_o`` because four other
+       releases were waiting
 
 Counters are 32 bits, wrap, and are cleared by any write.
 
