@@ -122,12 +122,9 @@ test-regs:
 	@echo "test: register header against the register table"
 	@$(PYTHON) sw/check_regs.py --header sw/bk_regs.h --doc doc/interface.rst --build $(BUILD)/regs
 
-# The mesh tests, then those of the AXI top; both lists run before a failure stops make
+# The mesh tests and those of the AXI top in one pool, the longest first
 test-sim:
-	@status=0; \
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) || status=1; \
-	$(PYTHON) dv/run_tests.py --list dv/axi/tests.txt --build $(BUILD)/axi-tests -j $(JOBS) || status=1; \
-	exit $$status
+	@$(PYTHON) dv/run_tests.py --list dv/tests.txt --list dv/axi/tests.txt --build $(BUILD)/tests -j $(JOBS)
 
 # Protocol models of the network interface, outside make ci
 model:

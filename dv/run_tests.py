@@ -2,6 +2,7 @@
 """Test runner"""
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -22,6 +23,7 @@ REGION_TOPS = ("tb_region",)
 RTL_LIST = "rtl/bk_noc.f"
 DEFAULT_FILES = ["dv/tb/tb_noc.f"]
 DEFAULT_TOP = "tb_noc"
+AXI_TOP = "tb_axi_noc"
 DEFAULT_SIZE = (4, 4)
 FLAGS = ("random-init",)
 
@@ -64,6 +66,15 @@ class Test:
         """(cols, rows, history) of the epoch tables, None for a test without retirements."""
         history = self.history or self.scenario
         return self.size + (history,) if history else None
+
+    @property
+    def weight(self):
+        """Rough cost, used to start the longest tests first: a stated time limit, or else the
+        number of tiles, twice for the AXI top's two meshes."""
+        if self.timeout:
+            return self.timeout
+        tiles = self.size[0] * self.size[1]
+        return tiles * (2 if self.top == AXI_TOP else 1)
 
     @property
     def needs_regions(self):
@@ -237,17 +248,26 @@ def main(argv=None):
     parser.add_argument("names", nargs="*", help="tests to run (default: all)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build", default=os.path.join("build", "tests"))
-    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.txt"))
+    parser.add_argument("--list", action="append",
+                        help="test list, given once or more (default: dv/tests.txt)")
     parser.add_argument("--seed", type=int, help="override the seed of every selected test")
     parser.add_argument("--timeout", type=float, default=900.0)
     parser.add_argument("--keep-cache", action="store_true",
                         help="keep each test's compiled simulation (about 150 MB a test)")
     args = parser.parse_args(argv)
 
+    tests = []
     try:
-        tests = parse_list(args.list)
+        for path in args.list or [os.path.join(ROOT, "dv", "tests.txt")]:
+            tests += parse_list(path)
     except (OSError, ValueError) as error:
         print(f"run_tests: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    twice = sorted(name for name, count in collections.Counter(t.name for t in tests).items()
+                   if count > 1)
+    if twice:
+        print(f"run_tests: tests listed in more than one list: {' '.join(twice)}")
         print("0 passed, 1 failed")
         return 1
     if args.names:
@@ -303,7 +323,9 @@ def main(argv=None):
         return outcome
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(job, test): test for test in tests}
+        # Start the longest tests first, so that none of them runs alone at the end
+        futures = {pool.submit(job, test): test
+                   for test in sorted(tests, key=lambda test: -test.weight)}
         for future in concurrent.futures.as_completed(futures):
             results[futures[future].name] = future.result()
 
