@@ -465,3 +465,64 @@ and in the Network interface specification. The tests are those of
        first beat, at most 16.
      - ``axi_n5_late_completions``, ``axi_n5_long_narrow``, the witness
        ``ni_message_n5`` and the cases CE2 and PICK-2 of the models.
+
+Read of the landed network interface
+------------------------------------
+
+The landed interface and two-mesh top were read against their specification
+and tests. Five weaknesses that a user of the block would meet were fixed
+rather than listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Sev.
+     - Fix
+     - Covering test or run
+   * - I1
+     - A head that the request mesh's ingress holds in its register, because
+       the local input port has no credit, is invisible to the interface. A
+       release of its dead destination completes, the head is then refused,
+       its echo finds nothing owed, and after one more timeout of that slot
+       in the same generation it can be taken for a newer transaction's
+       completion.
+     - high
+     - The mesh's tile status carries a registered ``busy`` bit of the
+       ingress, and a release also waits for it to be low.
+     - ``axi_ce4_release_ingress``, the model configurations of case CE4,
+       and a planted fault that removes the wait.
+   * - I2
+     - A fifth release of a new destination, written while four wait, was
+       dropped without an error.
+     - medium
+     - The write ends with ``pslverr_o``, changes nothing and is counted in
+       ``RELEASE_REFUSALS``.
+     - ``axi_release_refused`` and the register unit test.
+   * - I3
+     - Target timeouts counted from intake, so a healthy slave whose
+       requests queue behind a full table, or behind a response mesh paused
+       by an epoch, was answered ``SLVERR`` and could be isolated.
+     - high
+     - A slot's timer starts at the slave's handshake of its request (for a
+       write the later of AW and the last W beat). The wait before it is
+       bounded by the isolation triggers.
+     - ``axi_tgt_timer_queue``, ``axi_tgt_timer_epoch``, the target unit
+       test, and the earlier timeout and isolation tests.
+   * - I4
+     - The AXI testbench predicted disabled tiles with the two formation
+       rules only, so its fault patterns avoided the partition and join
+       rules.
+     - medium
+     - The testbench takes its expected disabled sets from the reference
+       model's tables, as the mesh tests do.
+     - Every AXI test with harvest or retirement, and a test whose faults
+       reach the partition or join rule under traffic.
+   * - I5
+     - ``.ci/run`` took 48 minutes, above the 40 aimed at.
+     - low
+     - The long lint and the long tests start first, and the test lists run
+       in one pool.
+     - The run time of ``.ci/run`` in the README.
