@@ -152,6 +152,7 @@ package bk_axi_pkg;
   localparam logic [NI_OFFSET_W-1:0] NI_REG_TGT_TIMEOUTS = 10'h050;
   localparam logic [NI_OFFSET_W-1:0] NI_REG_LATE_DROPS = 10'h054;
   localparam logic [NI_OFFSET_W-1:0] NI_REG_ISOLATED_REQS = 10'h058;
+  localparam logic [NI_OFFSET_W-1:0] NI_REG_RELEASE_REFUSALS = 10'h05C;
 
   // Isolation causes
   typedef enum logic [2:0] {

@@ -68,9 +68,10 @@ module bk_epoch
   logic                            ack_q;
   logic                            ack_d;
   logic                            sampled_q;
-  tile_status_t                    tile_status_q;
-  tile_status_t                    tile_status_d;
+  logic                            status_paused_q;
+  logic                            status_disabled_q;
   logic                            ingress_idle;
+  logic                            ingress_busy;
   logic                            node_idle;
   logic                            report_idle;
   logic                            retire_up;
@@ -256,24 +257,29 @@ module bk_epoch
     end
   end
 
-  assign retire_ack_o  = ack_q;
+  assign retire_ack_o = ack_q;
 
   // Register the tile status. The region unit shows a node not enabled until
   // it samples the fault set at the first edge after reset, so sampled_q keeps
-  // that first cycle out of disabled.
-  assign tile_status_d = '{paused: !open_q, disabled: sampled_q && !status_i.enabled};
-
+  // that first cycle out of disabled. The busy bit is the ingress's own
+  // register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sampled_q     <= 1'b0;
-      tile_status_q <= '{paused: 1'b1, disabled: 1'b0};
+      sampled_q         <= 1'b0;
+      status_paused_q   <= 1'b1;
+      status_disabled_q <= 1'b0;
     end else begin
-      sampled_q     <= 1'b1;
-      tile_status_q <= tile_status_d;
+      sampled_q         <= 1'b1;
+      status_paused_q   <= !open_q;
+      status_disabled_q <= sampled_q && !status_i.enabled;
     end
   end
 
-  assign tile_status_o = tile_status_q;
+  assign tile_status_o = '{
+          busy: ingress_busy,
+          paused: status_paused_q,
+          disabled: status_disabled_q
+      };
 
   bk_ingress #(
     .COLS      (COLS),
@@ -299,6 +305,7 @@ module bk_epoch
     .loc_data_o    (loc_data_o),
     .loc_credit_i  (loc_credit_i),
     .idle_o        (ingress_idle),
+    .busy_o        (ingress_busy),
     .inject_o      (inject),
     .refuse_o      (refuse),
     .mismatch_o    (mismatch)
@@ -499,5 +506,9 @@ module bk_epoch
   c_disabled_rise :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     tile_status_o.disabled && !past_tile_status_q.disabled);
+
+  c_busy_rise :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_status_o.busy && !past_tile_status_q.busy);
 
 endmodule

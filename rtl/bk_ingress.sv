@@ -26,6 +26,7 @@ module bk_ingress
   output logic      [FLIT_W-1:0]           loc_data_o,
   input  logic                             loc_credit_i,
   output logic                             idle_o,
+  output logic                             busy_o,
   output logic                             inject_o,
   output logic                             refuse_o,
   output logic                             mismatch_o
@@ -94,6 +95,7 @@ module bk_ingress
   logic                                    err_valid_q;
   logic                                    err_valid_d;
   err_resp_t                               err_data_q;
+  logic                                    busy_q;
 
   // Check the head in the front register
   assign front_head = head_t'(front_data_q[HEAD_W-1:0]);
@@ -314,14 +316,26 @@ module bk_ingress
   assign err_valid_o = err_valid_q;
   assign err_data_o  = err_data_q;
 
+  // Flag a held beat or error response from the next state, so that the flag
+  // is already high in the cycle after a beat's handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= front_valid_d || skid_valid_d || err_valid_d;
+    end
+  end
+
+  assign busy_o     = busy_q;
+
   // Report packet events for the counters
-  assign inject_o    = send && is_head;
-  assign refuse_o    = refuse;
-  assign mismatch_o  = send && mismatch;
+  assign inject_o   = send && is_head;
+  assign refuse_o   = refuse;
+  assign mismatch_o = send && mismatch;
 
   // No worm part way into the local input port and every credit home. A held
   // head has not entered the network, so it does not count.
-  assign idle_o      = kind_q != BEAT_BODY && !loc_ctl_q.valid && credit_q == CREDIT_W'(FIFO_DEPTH);
+  assign idle_o     = kind_q != BEAT_BODY && !loc_ctl_q.valid && credit_q == CREDIT_W'(FIFO_DEPTH);
 
   // Track worms on the local port for the checks below
   logic               worm_open_q;
@@ -382,6 +396,22 @@ module bk_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> front_valid_q && !ready_q)
   else $error("bk_ingress: skid entry without a front beat");
 
+  a_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_o == (front_valid_q || skid_valid_q || err_valid_q))
+  else
+    $error(
+        "bk_ingress: busy %b with front %b, skid %b, error response %b",
+        busy_o,
+        front_valid_q,
+        skid_valid_q,
+        err_valid_q
+    );
+
+  a_busy_after_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> busy_o)
+  else $error("bk_ingress: busy low in the cycle after a beat was taken");
+
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CREDIT_W'(FIFO_DEPTH))
   else $error("bk_ingress: local credit count above FIFO_DEPTH");
@@ -422,6 +452,10 @@ module bk_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !loc_ctl_o.valid |-> !loc_ctl_o.head && !loc_ctl_o.tail)
   else $error("bk_ingress: framing bits without a flit");
+
+  c_busy_held_head :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_o && front_valid_q && is_head && !credit_ok && open_i);
 
   // Cover every error code on the error channel
   c_err_dst_outside :

@@ -36,6 +36,8 @@ module bk_ni_regs
   output logic                          release_o,
   output coord_t                        release_tile_o,
   input  logic                          release_pending_i,
+  input  logic       [DEAD_ENTRIES-1:0] release_waiting_i,
+  input  coord_t     [DEAD_ENTRIES-1:0] release_waiting_tile_i,
   // Isolation of the target side
   input  logic                          isolate_i,
   input  iso_cause_e                    isolate_cause_i,
@@ -48,7 +50,7 @@ module bk_ni_regs
 
   localparam int unsigned SETTING_W = 16;
   localparam int unsigned COUNTER_W = 32;
-  localparam int unsigned COUNTERS = 7;
+  localparam int unsigned COUNTERS = 8;
   localparam int unsigned DEAD_OVERFLOW_BIT = DEAD_ENTRIES;
 
   // Counter indices, in offset order from REQUESTS
@@ -59,6 +61,7 @@ module bk_ni_regs
   localparam int unsigned CNT_TGT_TIMEOUTS = 4;
   localparam int unsigned CNT_LATE_DROPS = 5;
   localparam int unsigned CNT_ISOLATED_REQS = 6;
+  localparam int unsigned CNT_RELEASE_REFUSALS = 7;
 
   if (NI_SLOTS > 63 || ROB_BLOCKS > 63 || TGT_SLOTS > 63 || W_BLOCKS > 15 || TGT_READ_BLOCKS > 31
       || ID_W > 15) begin : g_bad_build
@@ -94,6 +97,13 @@ module bk_ni_regs
   logic       [  APB_DATA_W-1:0]                read_value;
   logic       [  APB_DATA_W-1:0]                build;
   logic       [  APB_DATA_W-1:0]                dead_word;
+
+  // Release decision
+  coord_t                                       write_tile;
+  logic       [DEAD_ENTRIES-1:0]                release_joins;
+  logic                                         release_refuse;
+  logic                                         release_write;
+  logic                                         release_refused;
 
   // Dead-list updates
   logic       [DEAD_ENTRIES-1:0]                dead_clear;
@@ -157,9 +167,22 @@ module bk_ni_regs
       NI_REG_TGT_TIMEOUTS: read_value = counter_q[CNT_TGT_TIMEOUTS];
       NI_REG_LATE_DROPS: read_value = counter_q[CNT_LATE_DROPS];
       NI_REG_ISOLATED_REQS: read_value = counter_q[CNT_ISOLATED_REQS];
+      NI_REG_RELEASE_REFUSALS: read_value = counter_q[CNT_RELEASE_REFUSALS];
       default: known = 1'b0;
     endcase
   end
+
+  // Refuse a release of a new destination while every queue entry waits. The
+  // decision is taken in the first access cycle from the queue's registers,
+  // which already hold the release of the previous access.
+  assign write_tile = coord_t'(pwdata_i[2*COORD_W-1:0]);
+
+  for (genvar i = 0; i < DEAD_ENTRIES; i++) begin : g_release_joins
+    assign release_joins[i] = release_waiting_i[i] && release_waiting_tile_i[i] == write_tile;
+  end
+
+  assign release_refuse = pwrite_i && paddr_i == NI_REG_RELEASE && release_waiting_i == '1
+                       && release_joins == '0;
 
   // Answer from registers, one wait state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,7 +192,7 @@ module bk_ni_regs
       prdata_q  <= '0;
     end else begin
       pready_q  <= pready_d;
-      pslverr_q <= pready_d && !known;
+      pslverr_q <= pready_d && (!known || release_refuse);
       prdata_q  <= (pready_d && !pwrite_i && known) ? read_value : '0;
     end
   end
@@ -251,18 +274,21 @@ module bk_ni_regs
     end
   end
 
-  assign dead_valid_o = dead_valid_q;
-  assign dead_tile_o  = dead_tile_q;
+  assign dead_valid_o    = dead_valid_q;
+  assign dead_tile_o     = dead_tile_q;
 
-  // Pulse a release with its destination
+  // Pulse an accepted release with its destination
+  assign release_write   = write && paddr_i == NI_REG_RELEASE;
+  assign release_refused = release_write && pslverr_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_q      <= 1'b0;
       release_tile_q <= '0;
     end else begin
-      release_q <= write && paddr_i == NI_REG_RELEASE;
-      if (write && paddr_i == NI_REG_RELEASE) begin
-        release_tile_q <= coord_t'(pwdata_i[2*COORD_W-1:0]);
+      release_q <= release_write && !pslverr_q;
+      if (release_write && !pslverr_q) begin
+        release_tile_q <= write_tile;
       end
     end
   end
@@ -285,17 +311,18 @@ module bk_ni_regs
     end
   end
 
-  assign isolated_o                     = isolated_q;
+  assign isolated_o                        = isolated_q;
 
   // Count events. A write clears a counter, and an event in the same cycle
   // counts after the clear.
-  assign count_event[CNT_REQUESTS]      = events_i.request;
-  assign count_event[CNT_RESPONSES]     = events_i.response;
-  assign count_event[CNT_REFUSALS]      = events_i.refusal;
-  assign count_event[CNT_INIT_TIMEOUTS] = events_i.init_timeout;
-  assign count_event[CNT_TGT_TIMEOUTS]  = events_i.tgt_timeout;
-  assign count_event[CNT_LATE_DROPS]    = events_i.late_drop;
-  assign count_event[CNT_ISOLATED_REQS] = events_i.isolated_request;
+  assign count_event[CNT_REQUESTS]         = events_i.request;
+  assign count_event[CNT_RESPONSES]        = events_i.response;
+  assign count_event[CNT_REFUSALS]         = events_i.refusal;
+  assign count_event[CNT_INIT_TIMEOUTS]    = events_i.init_timeout;
+  assign count_event[CNT_TGT_TIMEOUTS]     = events_i.tgt_timeout;
+  assign count_event[CNT_LATE_DROPS]       = events_i.late_drop;
+  assign count_event[CNT_ISOLATED_REQS]    = events_i.isolated_request;
+  assign count_event[CNT_RELEASE_REFUSALS] = release_refused;
 
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     assign counter_write[c] = write && paddr_i == NI_REG_REQUESTS + NI_OFFSET_W'(4 * c);
@@ -340,26 +367,39 @@ module bk_ni_regs
   assign unused = ^{DATA_W, FLIT_W, pstrb_i};
 
   // Assertions on the APB handshake
-  logic                   past_setup_q;
-  logic                   past_wait_q;
-  logic [NI_OFFSET_W-1:0] past_paddr_q;
-  logic                   past_pwrite_q;
-  logic [ APB_DATA_W-1:0] past_pwdata_q;
+  logic                      past_setup_q;
+  logic                      past_wait_q;
+  logic   [ NI_OFFSET_W-1:0] past_paddr_q;
+  logic                      past_pwrite_q;
+  logic   [  APB_DATA_W-1:0] past_pwdata_q;
+  logic   [DEAD_ENTRIES-1:0] past_waiting_q;
+  coord_t [DEAD_ENTRIES-1:0] past_waiting_tile_q;
+  logic   [DEAD_ENTRIES-1:0] past_joins;
+  logic   [DEAD_ENTRIES-1:0] release_listed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_setup_q  <= 1'b0;
-      past_wait_q   <= 1'b0;
-      past_paddr_q  <= '0;
-      past_pwrite_q <= 1'b0;
-      past_pwdata_q <= '0;
+      past_setup_q        <= 1'b0;
+      past_wait_q         <= 1'b0;
+      past_paddr_q        <= '0;
+      past_pwrite_q       <= 1'b0;
+      past_pwdata_q       <= '0;
+      past_waiting_q      <= '0;
+      past_waiting_tile_q <= '0;
     end else begin
-      past_setup_q  <= psel_i && !penable_i;
-      past_wait_q   <= access && !pready_o;
-      past_paddr_q  <= paddr_i;
-      past_pwrite_q <= pwrite_i;
-      past_pwdata_q <= pwdata_i;
+      past_setup_q        <= psel_i && !penable_i;
+      past_wait_q         <= access && !pready_o;
+      past_paddr_q        <= paddr_i;
+      past_pwrite_q       <= pwrite_i;
+      past_pwdata_q       <= pwdata_i;
+      past_waiting_q      <= release_waiting_i;
+      past_waiting_tile_q <= release_waiting_tile_i;
     end
+  end
+
+  for (genvar i = 0; i < DEAD_ENTRIES; i++) begin : g_past_joins
+    assign past_joins[i]     = past_waiting_q[i] && past_waiting_tile_q[i] == write_tile;
+    assign release_listed[i] = release_waiting_i[i] && release_waiting_tile_i[i] == release_tile_q;
   end
 
   a_enable_selected :
@@ -387,5 +427,25 @@ module bk_ni_regs
   a_error_with_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o)
   else $error("bk_ni_regs: PSLVERR without PREADY");
+
+  // A release write ends in an error exactly when, as its wait state began,
+  // four other releases waited, and only an accepted one reaches the queue
+  a_release_refusal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pready_o && pwrite_i && paddr_i == NI_REG_RELEASE |->
+      pslverr_o == (past_waiting_q == '1 && past_joins == '0))
+  else $error("bk_ni_regs: release of tile %0h answered pslverr %b", write_tile, pslverr_o);
+
+  a_release_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_o |-> release_waiting_i != '1 || release_listed != '0)
+  else $error("bk_ni_regs: release of tile %0h passed to a full queue", release_tile_o);
+
+  c_release_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_refused);
+
+  c_release_joined :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    release_write && !pslverr_o && release_waiting_i == '1);
 
 endmodule

@@ -8,34 +8,36 @@ module bk_ni_rob_timeout
   localparam int unsigned INDEX_W  = (NI_SLOTS > 1) ? $clog2(NI_SLOTS) : 1,
   localparam int unsigned COUNT_W  = CHUNK_W + 1
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
   // Slot state
-  input  logic   [NI_SLOTS-1:0]              waiting_i,
-  input  logic   [NI_SLOTS-1:0]              progress_i,
-  input  logic   [NI_SLOTS-1:0][COUNT_W-1:0] unanswered_i,
-  input  coord_t [NI_SLOTS-1:0]              dst_i,
-  output logic   [NI_SLOTS-1:0]              expire_o,
-  output logic   [NI_SLOTS-1:0]              gen_o,
-  output logic   [NI_SLOTS-1:0]              owes_o,
-  output logic   [NI_SLOTS-1:0]              reporting_o,
+  input  logic   [    NI_SLOTS-1:0]              waiting_i,
+  input  logic   [    NI_SLOTS-1:0]              progress_i,
+  input  logic   [    NI_SLOTS-1:0][COUNT_W-1:0] unanswered_i,
+  input  coord_t [    NI_SLOTS-1:0]              dst_i,
+  output logic   [    NI_SLOTS-1:0]              expire_o,
+  output logic   [    NI_SLOTS-1:0]              gen_o,
+  output logic   [    NI_SLOTS-1:0]              owes_o,
+  output logic   [    NI_SLOTS-1:0]              reporting_o,
   // Late completions
-  input  logic                               late_valid_i,
-  input  logic   [ INDEX_W-1:0]              late_slot_i,
-  input  logic                               late_gen_i,
+  input  logic                                   late_valid_i,
+  input  logic   [     INDEX_W-1:0]              late_slot_i,
+  input  logic                                   late_gen_i,
   // Timer settings
-  input  logic                               tick_i,
-  input  logic                               paused_i,
-  input  logic   [        15:0]              timeout_i,
+  input  logic                                   tick_i,
+  input  logic                                   paused_i,
+  input  logic   [            15:0]              timeout_i,
   // Release of a destination
-  input  logic                               release_i,
-  input  coord_t                             release_tile_i,
-  input  logic                               release_safe_i,
-  output logic                               release_pending_o,
+  input  logic                                   release_i,
+  input  coord_t                                 release_tile_i,
+  input  logic                                   release_safe_i,
+  output logic                                   release_pending_o,
+  output logic   [DEAD_ENTRIES-1:0]              release_waiting_o,
+  output coord_t [DEAD_ENTRIES-1:0]              release_waiting_tile_o,
   // Timeout reports
-  output logic                               dead_insert_o,
-  output coord_t                             dead_tile_o,
-  output logic                               timeout_o
+  output logic                                   dead_insert_o,
+  output coord_t                                 dead_tile_o,
+  output logic                                   timeout_o
 );
 
   localparam int unsigned TIMER_W = 16;
@@ -115,7 +117,9 @@ module bk_ni_rob_timeout
     end
   end
 
-  assign release_pending_o = pending_q != '0;
+  assign release_pending_o      = pending_q != '0;
+  assign release_waiting_o      = pending_q;
+  assign release_waiting_tile_o = pending_tile_q;
 
   // Owe the chunks in flight to the old generation at a timeout, and pay
   // them back with late completions or a release
@@ -184,13 +188,14 @@ module bk_ni_rob_timeout
   assign dead_insert_o = dead_insert_q;
   assign dead_tile_o   = dead_tile_q;
 
-  // Assertions
+  // Assertions. The register window refuses a release of a new destination
+  // while every entry waits, so every release that arrives joins or finds room.
   a_release_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    release_i && pending_listed == '0 |-> pending_q != '1)
+    release_i |-> pending_listed != '0 || pending_q != '1)
   else
     $error(
-        "bk_ni_rob_timeout: release of tile %0h with %0d releases pending",
+        "bk_ni_rob_timeout: release of tile %0h reached a full queue of %0d",
         release_tile_i,
         DEAD_ENTRIES
     );

@@ -152,6 +152,7 @@ package bk_pkg;
 
   // Tile status at the mesh boundary
   typedef struct packed {
+    logic busy;
     logic paused;
     logic disabled;
   } tile_status_t;

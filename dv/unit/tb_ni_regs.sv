@@ -35,6 +35,8 @@ module tb_ni_regs;
   logic                          release_pulse;
   coord_t                        release_tile;
   logic                          release_pending;
+  logic       [DEAD_ENTRIES-1:0] release_waiting;
+  coord_t     [DEAD_ENTRIES-1:0] release_waiting_tile;
   logic                          isolate;
   iso_cause_e                    isolate_cause;
   logic                          isolated;
@@ -52,33 +54,35 @@ module tb_ni_regs;
     .W_BLOCKS       (W_BLOCKS),
     .TGT_READ_BLOCKS(TGT_READ_BLOCKS)
   ) u_regs (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .psel_i           (psel),
-    .penable_i        (penable),
-    .pwrite_i         (pwrite),
-    .paddr_i          (paddr),
-    .pwdata_i         (pwdata),
-    .pstrb_i          (pstrb),
-    .prdata_o         (prdata),
-    .pready_o         (pready),
-    .pslverr_o        (pslverr),
-    .tick_o           (tick),
-    .init_timeout_o   (init_timeout),
-    .tgt_timeout_o    (tgt_timeout),
-    .dead_insert_i    (dead_insert),
-    .dead_tile_i      (dead_tile),
-    .dead_valid_o     (dead_valid),
-    .dead_tile_o      (dead_tiles),
-    .release_o        (release_pulse),
-    .release_tile_o   (release_tile),
-    .release_pending_i(release_pending),
-    .isolate_i        (isolate),
-    .isolate_cause_i  (isolate_cause),
-    .isolated_o       (isolated),
-    .events_i         (events),
-    .idle_i           (idle),
-    .irq_o            (irq)
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .psel_i                (psel),
+    .penable_i             (penable),
+    .pwrite_i              (pwrite),
+    .paddr_i               (paddr),
+    .pwdata_i              (pwdata),
+    .pstrb_i               (pstrb),
+    .prdata_o              (prdata),
+    .pready_o              (pready),
+    .pslverr_o             (pslverr),
+    .tick_o                (tick),
+    .init_timeout_o        (init_timeout),
+    .tgt_timeout_o         (tgt_timeout),
+    .dead_insert_i         (dead_insert),
+    .dead_tile_i           (dead_tile),
+    .dead_valid_o          (dead_valid),
+    .dead_tile_o           (dead_tiles),
+    .release_o             (release_pulse),
+    .release_tile_o        (release_tile),
+    .release_pending_i     (release_pending),
+    .release_waiting_i     (release_waiting),
+    .release_waiting_tile_i(release_waiting_tile),
+    .isolate_i             (isolate),
+    .isolate_cause_i       (isolate_cause),
+    .isolated_o            (isolated),
+    .events_i              (events),
+    .idle_i                (idle),
+    .irq_o                 (irq)
   );
 
   initial clk = 1'b0;
@@ -215,27 +219,29 @@ module tb_ni_regs;
     int unsigned                        count;
     logic        [           6:0][31:0] counters;
 
-    errors          = 0;
-    checks          = 0;
-    cycle           = 0;
-    last_tick       = 0;
-    tick_gap        = 0;
-    tick_count      = 0;
-    release_count   = 0;
-    rst_n           = 1'b0;
-    psel            = 1'b0;
-    penable         = 1'b0;
-    pwrite          = 1'b0;
-    paddr           = '0;
-    pwdata          = '0;
-    pstrb           = '0;
-    dead_insert     = 1'b0;
-    dead_tile       = '0;
-    isolate         = 1'b0;
-    isolate_cause   = ISO_NONE;
-    events          = '0;
-    idle            = '{init_idle: 1'b1, tgt_idle: 1'b1};
-    release_pending = 1'b0;
+    errors               = 0;
+    checks               = 0;
+    cycle                = 0;
+    last_tick            = 0;
+    tick_gap             = 0;
+    tick_count           = 0;
+    release_count        = 0;
+    rst_n                = 1'b0;
+    psel                 = 1'b0;
+    penable              = 1'b0;
+    pwrite               = 1'b0;
+    paddr                = '0;
+    pwdata               = '0;
+    pstrb                = '0;
+    dead_insert          = 1'b0;
+    dead_tile            = '0;
+    isolate              = 1'b0;
+    isolate_cause        = ISO_NONE;
+    events               = '0;
+    idle                 = '{init_idle: 1'b1, tgt_idle: 1'b1};
+    release_pending      = 1'b0;
+    release_waiting      = '0;
+    release_waiting_tile = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -267,8 +273,10 @@ module tb_ni_regs;
       release_pending = i[2];
       check_reg(NI_REG_STATE, {29'd0, release_pending, idle.tgt_idle, idle.init_idle});
     end
-    idle            = '{init_idle: 1'b1, tgt_idle: 1'b1};
-    release_pending = 1'b0;
+    idle                 = '{init_idle: 1'b1, tgt_idle: 1'b1};
+    release_pending      = 1'b0;
+    release_waiting      = '0;
+    release_waiting_tile = '0;
 
     // Settings keep their width and drive their outputs
     $display("tb_ni_regs: settings");

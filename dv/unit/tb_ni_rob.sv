@@ -36,64 +36,67 @@ module tb_ni_rob #(
   } chunk_state_e;
 
   // DUT ports
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  bvalid;
-  logic                                  bready;
-  logic      [      ID_W-1:0]            bid;
-  logic      [AXI_RESP_W-1:0]            bresp;
-  logic                                  rvalid;
-  logic                                  rready;
-  logic      [      ID_W-1:0]            rid;
-  logic      [    DATA_W-1:0]            rdata;
-  logic      [AXI_RESP_W-1:0]            rresp;
-  logic                                  rlast;
-  logic                                  ej_tvalid;
-  logic                                  ej_tready;
-  logic      [    FLIT_W-1:0]            ej_tdata;
-  logic                                  ej_tlast;
-  logic                                  err_valid;
-  logic                                  err_ready;
-  err_resp_t                             err_data;
-  logic      [  NI_SLOTS-1:0]            slot_free;
-  logic      [  NI_SLOTS-1:0]            slot_busy;
-  logic      [  NI_SLOTS-1:0]            slot_gen;
-  logic      [  NI_SLOTS-1:0]            slot_stop;
-  logic      [  NI_SLOTS-1:0][CHUNK_W:0] slot_done;
-  logic                                  alloc_valid;
-  logic      [    SLOT_W-1:0]            alloc_slot;
-  ni_kind_e                              alloc_kind;
-  logic      [      ID_W-1:0]            alloc_id;
-  coord_t                                alloc_dst;
-  logic      [ AXI_LEN_W-1:0]            alloc_len;
-  logic      [     CHUNK_W:0]            alloc_chunks;
-  logic                                  alloc_lock;
-  logic                                  alloc_local;
-  axi_resp_e                             alloc_local_resp;
-  logic                                  sent_valid;
-  logic      [    SLOT_W-1:0]            sent_slot;
-  logic                                  rsv_valid;
-  logic                                  rsv_ready;
-  logic      [    SLOT_W-1:0]            rsv_slot;
-  logic      [   CHUNK_W-1:0]            rsv_chunk;
-  logic                                  rsv_active;
-  logic      [    SLOT_W-1:0]            rsv_active_slot;
-  logic                                  tick;
-  logic                                  paused;
-  logic      [          15:0]            timeout;
-  logic                                  dead_insert;
-  coord_t                                dead_tile;
-  logic                                  release_pulse;
-  coord_t                                release_tile;
-  logic                                  release_pending;
-  logic                                  req_inj_idle;
-  logic                                  req_paused;
-  logic                                  req_inj_hold;
-  logic                                  response;
-  logic                                  refusal;
-  logic                                  timeout_event;
-  logic                                  late_drop;
-  logic                                  idle;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    bvalid;
+  logic                                    bready;
+  logic      [        ID_W-1:0]            bid;
+  logic      [  AXI_RESP_W-1:0]            bresp;
+  logic                                    rvalid;
+  logic                                    rready;
+  logic      [        ID_W-1:0]            rid;
+  logic      [      DATA_W-1:0]            rdata;
+  logic      [  AXI_RESP_W-1:0]            rresp;
+  logic                                    rlast;
+  logic                                    ej_tvalid;
+  logic                                    ej_tready;
+  logic      [      FLIT_W-1:0]            ej_tdata;
+  logic                                    ej_tlast;
+  logic                                    err_valid;
+  logic                                    err_ready;
+  err_resp_t                               err_data;
+  logic      [    NI_SLOTS-1:0]            slot_free;
+  logic      [    NI_SLOTS-1:0]            slot_busy;
+  logic      [    NI_SLOTS-1:0]            slot_gen;
+  logic      [    NI_SLOTS-1:0]            slot_stop;
+  logic      [    NI_SLOTS-1:0][CHUNK_W:0] slot_done;
+  logic                                    alloc_valid;
+  logic      [      SLOT_W-1:0]            alloc_slot;
+  ni_kind_e                                alloc_kind;
+  logic      [        ID_W-1:0]            alloc_id;
+  coord_t                                  alloc_dst;
+  logic      [   AXI_LEN_W-1:0]            alloc_len;
+  logic      [       CHUNK_W:0]            alloc_chunks;
+  logic                                    alloc_lock;
+  logic                                    alloc_local;
+  axi_resp_e                               alloc_local_resp;
+  logic                                    sent_valid;
+  logic      [      SLOT_W-1:0]            sent_slot;
+  logic                                    rsv_valid;
+  logic                                    rsv_ready;
+  logic      [      SLOT_W-1:0]            rsv_slot;
+  logic      [     CHUNK_W-1:0]            rsv_chunk;
+  logic                                    rsv_active;
+  logic      [      SLOT_W-1:0]            rsv_active_slot;
+  logic                                    tick;
+  logic                                    paused;
+  logic      [            15:0]            timeout;
+  logic                                    dead_insert;
+  coord_t                                  dead_tile;
+  logic                                    release_pulse;
+  coord_t                                  release_tile;
+  logic                                    release_pending;
+  logic      [DEAD_ENTRIES-1:0]            release_waiting_bits;
+  coord_t    [DEAD_ENTRIES-1:0]            release_waiting_tiles;
+  logic                                    req_inj_idle;
+  logic                                    req_paused;
+  logic                                    req_busy;
+  logic                                    req_inj_hold;
+  logic                                    response;
+  logic                                    refusal;
+  logic                                    timeout_event;
+  logic                                    late_drop;
+  logic                                    idle;
 
   bk_ni_rob #(
     .DATA_W    (DATA_W),
@@ -102,70 +105,73 @@ module tb_ni_rob #(
     .NI_SLOTS  (NI_SLOTS),
     .ROB_BLOCKS(ROB_BLOCKS)
   ) u_rob (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .s_bvalid_o        (bvalid),
-    .s_bready_i        (bready),
-    .s_bid_o           (bid),
-    .s_bresp_o         (bresp),
-    .s_rvalid_o        (rvalid),
-    .s_rready_i        (rready),
-    .s_rid_o           (rid),
-    .s_rdata_o         (rdata),
-    .s_rresp_o         (rresp),
-    .s_rlast_o         (rlast),
-    .rsp_ej_tvalid_i   (ej_tvalid),
-    .rsp_ej_tready_o   (ej_tready),
-    .rsp_ej_tdata_i    (ej_tdata),
-    .rsp_ej_tlast_i    (ej_tlast),
-    .req_err_valid_i   (err_valid),
-    .req_err_ready_o   (err_ready),
-    .req_err_data_i    (err_data),
-    .slot_free_o       (slot_free),
-    .slot_busy_o       (slot_busy),
-    .slot_gen_o        (slot_gen),
-    .slot_stop_o       (slot_stop),
-    .slot_done_o       (slot_done),
-    .alloc_valid_i     (alloc_valid),
-    .alloc_slot_i      (alloc_slot),
-    .alloc_kind_i      (alloc_kind),
-    .alloc_id_i        (alloc_id),
-    .alloc_dst_i       (alloc_dst),
-    .alloc_len_i       (alloc_len),
-    .alloc_chunks_i    (alloc_chunks),
-    .alloc_lock_i      (alloc_lock),
-    .alloc_local_i     (alloc_local),
-    .alloc_local_resp_i(alloc_local_resp),
-    .sent_valid_i      (sent_valid),
-    .sent_slot_i       (sent_slot),
-    .rsv_valid_i       (rsv_valid),
-    .rsv_ready_o       (rsv_ready),
-    .rsv_slot_i        (rsv_slot),
-    .rsv_chunk_i       (rsv_chunk),
-    .rsv_active_i      (rsv_active),
-    .rsv_active_slot_i (rsv_active_slot),
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .s_bvalid_o            (bvalid),
+    .s_bready_i            (bready),
+    .s_bid_o               (bid),
+    .s_bresp_o             (bresp),
+    .s_rvalid_o            (rvalid),
+    .s_rready_i            (rready),
+    .s_rid_o               (rid),
+    .s_rdata_o             (rdata),
+    .s_rresp_o             (rresp),
+    .s_rlast_o             (rlast),
+    .rsp_ej_tvalid_i       (ej_tvalid),
+    .rsp_ej_tready_o       (ej_tready),
+    .rsp_ej_tdata_i        (ej_tdata),
+    .rsp_ej_tlast_i        (ej_tlast),
+    .req_err_valid_i       (err_valid),
+    .req_err_ready_o       (err_ready),
+    .req_err_data_i        (err_data),
+    .slot_free_o           (slot_free),
+    .slot_busy_o           (slot_busy),
+    .slot_gen_o            (slot_gen),
+    .slot_stop_o           (slot_stop),
+    .slot_done_o           (slot_done),
+    .alloc_valid_i         (alloc_valid),
+    .alloc_slot_i          (alloc_slot),
+    .alloc_kind_i          (alloc_kind),
+    .alloc_id_i            (alloc_id),
+    .alloc_dst_i           (alloc_dst),
+    .alloc_len_i           (alloc_len),
+    .alloc_chunks_i        (alloc_chunks),
+    .alloc_lock_i          (alloc_lock),
+    .alloc_local_i         (alloc_local),
+    .alloc_local_resp_i    (alloc_local_resp),
+    .sent_valid_i          (sent_valid),
+    .sent_slot_i           (sent_slot),
+    .rsv_valid_i           (rsv_valid),
+    .rsv_ready_o           (rsv_ready),
+    .rsv_slot_i            (rsv_slot),
+    .rsv_chunk_i           (rsv_chunk),
+    .rsv_active_i          (rsv_active),
+    .rsv_active_slot_i     (rsv_active_slot),
     // Every write's W beats are taken by its allocation, as when the master
     // sends W ahead of AW
-    .wdone_i           (alloc_valid && alloc_kind == KIND_WRITE),
-    .wdone_slot_i      (alloc_slot),
-    .req_disabled_i    (1'b0),
-    .drained_o         (),
-    .tick_i            (tick),
-    .paused_i          (paused),
-    .timeout_i         (timeout),
-    .dead_insert_o     (dead_insert),
-    .dead_tile_o       (dead_tile),
-    .release_i         (release_pulse),
-    .release_tile_i    (release_tile),
-    .release_pending_o (release_pending),
-    .req_inj_idle_i    (req_inj_idle),
-    .req_paused_i      (req_paused),
-    .req_inj_hold_o    (req_inj_hold),
-    .response_o        (response),
-    .refusal_o         (refusal),
-    .timeout_o         (timeout_event),
-    .late_drop_o       (late_drop),
-    .idle_o            (idle)
+    .wdone_i               (alloc_valid && alloc_kind == KIND_WRITE),
+    .wdone_slot_i          (alloc_slot),
+    .req_disabled_i        (1'b0),
+    .drained_o             (),
+    .tick_i                (tick),
+    .paused_i              (paused),
+    .timeout_i             (timeout),
+    .dead_insert_o         (dead_insert),
+    .dead_tile_o           (dead_tile),
+    .release_i             (release_pulse),
+    .release_tile_i        (release_tile),
+    .release_pending_o     (release_pending),
+    .release_waiting_o     (release_waiting_bits),
+    .release_waiting_tile_o(release_waiting_tiles),
+    .req_inj_idle_i        (req_inj_idle),
+    .req_paused_i          (req_paused),
+    .req_busy_i            (req_busy),
+    .req_inj_hold_o        (req_inj_hold),
+    .response_o            (response),
+    .refusal_o             (refusal),
+    .timeout_o             (timeout_event),
+    .late_drop_o           (late_drop),
+    .idle_o                (idle)
   );
 
   initial clk = 1'b0;
@@ -767,6 +773,7 @@ module tb_ni_rob #(
     release_tile     = '0;
     req_inj_idle     = 1'b1;
     req_paused       = 1'b0;
+    req_busy         = 1'b0;
   endfunction
 
   // Compare the slot table with the reference after the last edge
