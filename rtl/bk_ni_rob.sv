@@ -572,7 +572,7 @@ module bk_ni_rob
     assign unanswered[s] = sent_q[s] - done_q[s];
   end
 
-  assign release_safe = req_inj_idle_i && !req_paused_i && !req_busy_i && !req_err_valid_i;
+  assign release_safe = req_inj_idle_i && !req_paused_i && !req_err_valid_i && !req_busy_i;
 
   bk_ni_rob_timeout #(
     .NI_SLOTS(NI_SLOTS)

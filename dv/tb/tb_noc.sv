@@ -285,6 +285,7 @@ module tb_noc
     .inj_tvalid_i(inj_tvalid),
     .inj_tready_i(inj_tready),
     .inj_tlast_i (inj_tlast),
+    .err_valid_i (err_valid),
     .retire_ack_i(retire_ack),
     .phase_i     (phase_tap)
   );

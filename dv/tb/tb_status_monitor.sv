@@ -16,6 +16,7 @@ module tb_status_monitor
   input logic         [TILES-1:0]              inj_tvalid_i,
   input logic         [TILES-1:0]              inj_tready_i,
   input logic         [TILES-1:0]              inj_tlast_i,
+  input logic         [TILES-1:0]              err_valid_i,
   input logic         [TILES-1:0]              retire_ack_i,
   input logic         [TILES-1:0][PHASE_W-1:0] phase_i
 );
@@ -27,6 +28,7 @@ module tb_status_monitor
   bit                          was_reset;
   tile_status_t    [TILES-1:0] last_status;
   logic            [TILES-1:0] last_ack;
+  logic            [TILES-1:0] last_taken;
   epoch_phase_e                last_phase         [TILES];
 
   // Stream and expectations per tile
@@ -51,6 +53,8 @@ module tb_status_monitor
   int unsigned                 disabled_falls;
   int unsigned                 paused_rises;
   int unsigned                 paused_falls;
+  int unsigned                 busy_rises;
+  int unsigned                 busy_cycles;
   int unsigned                 checks;
 
   function automatic string tile_name(int unsigned tile);
@@ -93,6 +97,8 @@ module tb_status_monitor
         "tile status: %0d checks, disabled rose %0d and fell %0d times, paused rose %0d and %s",
         checks, disabled_rises, disabled_falls, paused_rises, $sformatf("fell %0d times",
                                                                         paused_falls));
+    $display("tile status: busy rose %0d times and was high in %0d tile cycles", busy_rises,
+             busy_cycles);
   endfunction
 
   // Check every tile in every cycle, from the values of the cycle that ends at this edge
@@ -115,12 +121,15 @@ module tb_status_monitor
 
       if (!rst_ni) begin
         // Hold the reset values from the second edge of a reset on
-        if (was_reset && status !== tile_status_t'{paused: 1'b1, disabled: 1'b0}) begin
+        if (was_reset && status !== tile_status_t
+'{busy: 1'b0, paused: 1'b1, disabled: 1'b0}
+            ) begin
           env.fail($sformatf(
-                   "%s: status paused %b disabled %b during reset",
+                   "%s: status busy %b paused %b disabled %b during reset",
                    tile_name(
                        tile
                    ),
+                   status.busy,
                    status.paused,
                    status.disabled
                    ));
@@ -135,6 +144,24 @@ module tb_status_monitor
         env.fail($sformatf("%s: status unknown", tile_name(tile)));
       end else begin
         checks++;
+
+        // Check busy against the stream: a beat taken at the last edge is still held, an
+        // error response waits only while busy, and busy rises only after a taken beat
+        if (status.busy) busy_cycles++;
+        if (status.busy && !last_status[tile].busy) busy_rises++;
+        if (last_taken[tile] && !status.busy) begin
+          env.fail($sformatf(
+                   "%s: status busy low in the cycle after a beat was taken", tile_name(tile)));
+        end
+        if (err_valid_i[tile] && !status.busy) begin
+          env.fail($sformatf("%s: status busy low with an error response waiting", tile_name(tile)
+                   ));
+        end
+        if (status.busy && !last_status[tile].busy && !last_taken[tile]) begin
+          env.fail($sformatf(
+                   "%s: status busy rose without a beat taken in the cycle before", tile_name(tile)
+                   ));
+        end
 
         // No packet starts while paused
         if (status.paused && !in_packet[tile] && inj_tready_i[tile]) begin
@@ -235,6 +262,7 @@ module tb_status_monitor
 
       // Follow the stream's packets
       if (rst_ni && inj_tvalid_i[tile] && inj_tready_i[tile]) in_packet[tile] = !inj_tlast_i[tile];
+      last_taken[tile]  = rst_ni && inj_tvalid_i[tile] && inj_tready_i[tile];
       last_status[tile] = status;
       last_phase[tile]  = phase;
     end

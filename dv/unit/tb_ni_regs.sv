@@ -174,7 +174,29 @@ module tb_ni_regs;
   int unsigned tick_gap;
   int unsigned tick_count;
   int unsigned release_count;
+  int unsigned release_joins;
   coord_t      last_release;
+
+  // Keep the release queue of the reorder side: a pulse joins a waiting
+  // release of its tile or takes the lowest free entry
+  function automatic void queue_release(coord_t tile);
+    int free_entry;
+    free_entry = -1;
+    for (int i = DEAD_ENTRIES - 1; i >= 0; i--) begin
+      if (release_waiting[i] && release_waiting_tile[i] == tile) begin
+        release_joins++;
+        return;
+      end
+      if (!release_waiting[i]) free_entry = i;
+    end
+    checks++;
+    if (free_entry < 0) begin
+      fail($sformatf("release of tile %02h passed to a full queue", tile));
+      return;
+    end
+    release_waiting[free_entry]      = 1'b1;
+    release_waiting_tile[free_entry] = tile;
+  endfunction
 
   always @(negedge clk) begin
     cycle++;
@@ -183,11 +205,30 @@ module tb_ni_regs;
       last_tick = cycle;
       tick_count++;
     end
-    if (rst_n && release_pulse) begin
+    if (!rst_n) begin
+      release_waiting      = '0;
+      release_waiting_tile = '0;
+    end else if (release_pulse) begin
       release_count++;
       last_release = release_tile;
+      queue_release(release_tile);
     end
   end
+
+  // Apply every waiting release, as the reorder side does once it is safe
+  task automatic apply_releases();
+    @(negedge clk);
+    release_waiting      = '0;
+    release_waiting_tile = '0;
+  endtask
+
+  // A release write with its expected PSLVERR
+  task automatic write_release(input logic [APB_DATA_W-1:0] value, input logic refused);
+    logic [APB_DATA_W-1:0] rdata;
+    logic                  error;
+    apb(1'b1, NI_REG_RELEASE, value, rdata, error);
+    expect_equal($sformatf("PSLVERR of the release of tile %02h", value[7:0]), error, refused);
+  endtask
 
   // Measure the tick period over a number of ticks
   task automatic check_prescale(input int unsigned prescale);
@@ -205,7 +246,7 @@ module tb_ni_regs;
       10'h02C,
       10'h030,
       10'h03C,
-      10'h05C,
+      10'h060,
       10'h3FC,
       10'h001
   };
@@ -217,6 +258,7 @@ module tb_ni_regs;
     ni_events_t                         pulse;
     int unsigned                        want     [7];
     int unsigned                        count;
+    int unsigned                        joins;
     logic        [           6:0][31:0] counters;
 
     errors               = 0;
@@ -226,6 +268,7 @@ module tb_ni_regs;
     tick_gap             = 0;
     tick_count           = 0;
     release_count        = 0;
+    release_joins        = 0;
     rst_n                = 1'b0;
     psel                 = 1'b0;
     penable              = 1'b0;
@@ -261,7 +304,7 @@ module tb_ni_regs;
     check_reg(NI_REG_IRQ_STATUS, 0);
     check_reg(NI_REG_IRQ_ENABLE, 0);
     check_reg(NI_REG_STATE, 3);
-    for (int c = 0; c < 7; c++) check_reg(NI_REG_REQUESTS + NI_OFFSET_W'(4 * c), 0);
+    for (int c = 0; c < 8; c++) check_reg(NI_REG_REQUESTS + NI_OFFSET_W'(4 * c), 0);
     expect_equal("irq_o after reset", irq, 0);
     expect_equal("isolated_o after reset", isolated, 0);
     expect_equal("dead_valid_o after reset", dead_valid, 0);
@@ -377,6 +420,76 @@ module tb_ni_regs;
     check_reg(NI_REG_RELEASE, 0);
     repeat (2) @(negedge clk);
     expect_equal("release pulses after a read", release_count - count, 1);
+    expect_equal("waiting releases", release_waiting, 4'b0001);
+    apply_releases();
+
+    // Four releases wait, a fifth of another tile is refused and counted
+    $display("tb_ni_regs: release queue");
+    count = release_count;
+    joins = release_joins;
+    write_release(32'h11, 1'b0);
+    write_release(32'h22, 1'b0);
+    write_release(32'hFFFF_FF33, 1'b0);
+    write_release(32'h44, 1'b0);
+    @(negedge clk);
+    expect_equal("release pulses into an empty queue", release_count - count, 4);
+    expect_equal("waiting releases", release_waiting, 4'b1111);
+    check_reg(NI_REG_STATE, 3);
+    check_reg(NI_REG_RELEASE_REFUSALS, 0);
+
+    // A release of a waiting tile joins it, also while the queue is full
+    write_release(32'h33, 1'b0);
+    @(negedge clk);
+    expect_equal("release pulses after a join", release_count - count, 5);
+    expect_equal("joined releases", release_joins - joins, 1);
+    expect_equal("waiting releases after a join", release_waiting, 4'b1111);
+
+    // A refused release sends no pulse and changes no register
+    write_release(32'h55, 1'b1);
+    write_release(32'hFFFF_FF66, 1'b1);
+    repeat (2) @(negedge clk);
+    expect_equal("release pulses after two refusals", release_count - count, 5);
+    expect_equal("release_tile_o after a refusal", release_tile, 8'h33);
+    expect_equal("waiting releases after a refusal", release_waiting, 4'b1111);
+    check_reg(NI_REG_RELEASE_REFUSALS, 2);
+    check_reg(NI_REG_RELEASE, 0);
+    check_reg(NI_REG_INIT_TIMEOUT, 32'h0000_1234);
+    check_reg(NI_REG_DEAD_CLEAR, 0);
+    check_reg(NI_REG_IRQ_STATUS, 0);
+    expect_equal("irq_o after a refusal", irq, 0);
+
+    // The queue is full in the first access cycle, so the release is refused
+    // although it empties in the wait state
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = NI_REG_RELEASE;
+    pwdata  = 32'h77;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    release_waiting      = '0;
+    release_waiting_tile = '0;
+    expect_equal("PREADY of a release in its wait state", pready, 1);
+    expect_equal("PSLVERR of a release refused before the queue emptied", pslverr, 1);
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_equal("release pulses after a late refusal", release_count - count, 5);
+    check_reg(NI_REG_RELEASE_REFUSALS, 3);
+
+    // Once the queue has room the same tile is taken, and the counter clears
+    // on any write
+    write_release(32'h77, 1'b0);
+    repeat (2) @(negedge clk);
+    expect_equal("release pulses after the queue emptied", release_count - count, 6);
+    expect_equal("released tile", last_release, 8'h77);
+    expect_equal("waiting releases", release_waiting, 4'b0001);
+    write_reg(NI_REG_RELEASE_REFUSALS, 32'h0000_0003);
+    check_reg(NI_REG_RELEASE_REFUSALS, 0);
+    apply_releases();
 
     // Isolation keeps its first cause until a write of one ends it
     $display("tb_ni_regs: isolation");
@@ -424,7 +537,8 @@ module tb_ni_regs;
     for (int c = 0; c < 7; c++) check_reg(NI_REG_REQUESTS + NI_OFFSET_W'(4 * c), want[c]);
     check_reg(NI_REG_IRQ_STATUS,
               (32'h1 << IRQ_INIT_TIMEOUT) | (32'h1 << IRQ_TGT_TIMEOUT) | (32'h1 << IRQ_LATE_DROP));
-    for (int c = 0; c < 7; c++) begin
+    check_reg(NI_REG_RELEASE_REFUSALS, 0);
+    for (int c = 0; c < 8; c++) begin
       write_reg(NI_REG_REQUESTS + NI_OFFSET_W'(4 * c), 32'h1234_5678);
       check_reg(NI_REG_REQUESTS + NI_OFFSET_W'(4 * c), 0);
     end

@@ -18,6 +18,8 @@ module tb_ni_rob #(
   localparam int unsigned NUM_IDS = 4;
   localparam int LATENCY_LENGTHS[4] = '{0, 3, 15, 40};
   localparam int unsigned NUM_DESTS = 8;
+  localparam int RELEASE_FILL[3] = '{1, 2, 3};
+  localparam int RELEASE_OTHER = 4;
   localparam int unsigned MAX_BEATS = 256;
   localparam int unsigned WATCHDOG = 20000;
   localparam int unsigned MAX_REPORTS = 30;
@@ -237,6 +239,7 @@ module tb_ni_rob #(
   int unsigned stall_percent;
   int unsigned release_permille;
   bit          hold_req_pause;
+  bit          ingress_hold;
   int unsigned delay_min;
   int unsigned delay_max;
   int unsigned fixed_len;
@@ -245,31 +248,31 @@ module tb_ni_rob #(
   bit          keep_stopped;
   bit          random_on;
   int unsigned prescale;
-  dest_mode_e  dest_mode            [NUM_DESTS];
+  dest_mode_e  dest_mode              [NUM_DESTS];
 
   // Reference state
-  Txn          slot_txn             [ NI_SLOTS];
-  bit          gen_m                [ NI_SLOTS];
-  int          owed_m               [ NI_SLOTS] [2];
-  int          owed_dst_m           [ NI_SLOTS] [2];
-  longint      since_progress       [ NI_SLOTS];
-  longint      raw_since            [ NI_SLOTS];
-  bit          paused_since         [ NI_SLOTS];
-  bit          late_reported        [ NI_SLOTS];
-  Txn          read_queue           [  NUM_IDS] [$];
-  Txn          write_queue          [  NUM_IDS] [$];
-  Txn          rsv_queue            [        $];
-  Txn          directed             [        $];
-  Packet       flight               [        $];
-  Packet       echo_pool            [        $];
-  Packet       eject_pool           [        $];
+  Txn          slot_txn               [ NI_SLOTS];
+  bit          gen_m                  [ NI_SLOTS];
+  int          owed_m                 [ NI_SLOTS] [2];
+  int          owed_dst_m             [ NI_SLOTS] [2];
+  longint      since_progress         [ NI_SLOTS];
+  longint      raw_since              [ NI_SLOTS];
+  bit          paused_since           [ NI_SLOTS];
+  bit          late_reported          [ NI_SLOTS];
+  Txn          read_queue             [  NUM_IDS] [$];
+  Txn          write_queue            [  NUM_IDS] [$];
+  Txn          rsv_queue              [        $];
+  Txn          directed               [        $];
+  Packet       flight                 [        $];
+  Packet       echo_pool              [        $];
+  Packet       eject_pool             [        $];
   Packet       ej_packet;
   int          ej_flit;
   Packet       err_packet;
   Txn          r_open;
   int          r_beat;
-  int          expect_dead          [        $];
-  logic        prev_stop            [ NI_SLOTS];
+  int          expect_dead            [        $];
+  logic        prev_stop              [ NI_SLOTS];
   logic        prev_rvalid;
   logic        prev_rready;
   logic        prev_bvalid;
@@ -299,6 +302,7 @@ module tb_ni_rob #(
   int unsigned total_refusals;
   int unsigned total_answers;
   int unsigned total_releases;
+  int unsigned total_refused_releases;
   int unsigned total_beats;
   int unsigned max_latency;
   int unsigned latency_samples;
@@ -310,8 +314,9 @@ module tb_ni_rob #(
   bit          inj_stall;
   int unsigned req_pause_left;
   int unsigned stall_left;
-  int          release_waiting      [        $];
+  int          release_waiting        [        $];
   bit          prev_release_pending;
+  bit          prev_inj_taken;
 
   // Request side and network state of this cycle
 
@@ -729,6 +734,7 @@ module tb_ni_rob #(
     inj_left   = 0;
     release_waiting.delete();
     prev_release_pending = 1'b0;
+    prev_inj_taken       = 1'b0;
     r_open               = null;
     exp_late             = 0;
     got_late             = 0;
@@ -917,6 +923,33 @@ module tb_ni_rob #(
     sent_slot  = SLOT_W'(sent_txn.slot);
   endfunction
 
+  // Show the ingress busy while it holds a flit taken in the last cycle, a
+  // head still to be refused, or an echo not yet taken
+  function automatic void drive_busy();
+    req_busy = prev_inj_taken || echo_pool.size() > 0 || err_packet != null;
+    foreach (flight[i]) if (flight[i].echo) req_busy = 1'b1;
+  endfunction
+
+  // Let the ingress refuse the heads that it holds
+  function automatic void free_held_heads();
+    foreach (flight[i]) begin
+      if (flight[i].echo && flight[i].ready_cycle == NEVER) flight[i].ready_cycle = cycle + 2;
+    end
+  endfunction
+
+  // Refuse a release as the register window does: four other releases wait
+  function automatic bit release_refused(int dst);
+    if (release_waiting_bits != '1) return 1'b0;
+    for (int i = 0; i < DEAD_ENTRIES; i++) begin
+      if (release_waiting_tiles[i] == dest_coord(dst)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int releases_waiting();
+    return $countones(release_waiting_bits);
+  endfunction
+
   // Offer echoes and ejected flits
   function automatic void drive_network();
     if (err_packet == null && echo_pool.size() > 0) begin
@@ -974,12 +1007,14 @@ module tb_ni_rob #(
 
     // The ingress takes one flit per cycle unless paused or stalled, and
     // refuses a head two cycles after taking it
+    prev_inj_taken = 1'b0;
     if (inj_left > 0 && !req_paused && !inj_stall && stall_left == 0) begin
       if (inj_packet.echo && !inj_packet.refused) begin
         inj_packet.refused     = 1'b1;
-        inj_packet.ready_cycle = cycle + 2;
+        inj_packet.ready_cycle = ingress_hold ? NEVER : cycle + 2;
         flight.push_back(inj_packet);
       end
+      prev_inj_taken = 1'b1;
       inj_left--;
       if (inj_left == 0) inj_packet = null;
     end
@@ -1125,7 +1160,10 @@ module tb_ni_rob #(
       if (random_on && release_request < 0 && $urandom_range(999, 0) < release_permille) begin
         release_request = $urandom_range(NUM_DESTS - 1, 0);
       end
-      if (release_request >= 0) begin
+      if (release_request >= 0 && release_refused(release_request)) begin
+        total_refused_releases++;
+        release_request = -1;
+      end else if (release_request >= 0) begin
         release_pulse = 1'b1;
         release_tile  = dest_coord(release_request);
         release_waiting.push_back(release_request);
@@ -1137,6 +1175,7 @@ module tb_ni_rob #(
       drive_rsv();
       drive_sent();
       drive_network();
+      drive_busy();
       rready = $urandom_range(99, 0) < rready_percent;
       bready = $urandom_range(99, 0) < bready_percent;
       #1;
@@ -1168,6 +1207,7 @@ module tb_ni_rob #(
     stall_percent    = 0;
     release_permille = 0;
     hold_req_pause   = 1'b0;
+    ingress_hold     = 1'b0;
     inj_stall        = 1'b0;
     delay_min        = 4;
     delay_max        = 60;
@@ -1404,8 +1444,9 @@ module tb_ni_rob #(
   // come: first from a head that the mesh has not yet taken, then from one
   // held by a paused ingress
   task automatic phase_release();
-    Txn first;
-    int slot;
+    Txn          first;
+    int          slot;
+    int unsigned count;
     $display("tb_ni_rob: release with a refusal still to come");
     set_defaults();
     rready_percent = 100;
@@ -1452,6 +1493,58 @@ module tb_ni_rob #(
     check(owed_m[slot][!gen_m[slot]] == 0, $sformatf("slot %0d still owes after the refusal", slot
           ));
 
+    // The ingress has taken the head but holds it, as for a local input port
+    // without credit, so only busy shows that its refusal can still come
+    ingress_hold = 1'b1;
+    first        = make_txn(1'b0, 0, 0, 6, 1'b0, RESP_OKAY);
+    directed.push_back(first);
+    wait_timed_out(first, 400);
+    slot = first.slot;
+    wait_answered(first, 400);
+    release_request = 6;
+    wait_cycles(50);
+    settle();
+    check(release_pending && req_busy, "release applied while the ingress holds a head to refuse");
+    check(owed_m[slot][!gen_m[slot]] == 1, $sformatf(
+          "slot %0d owes %0d, expected 1", slot, owed_m[slot][!gen_m[slot]]));
+
+    // A release of a waiting tile joins it, four fill the queue, and a fifth
+    // of another tile would be refused
+    release_request = 6;
+    wait_cycles(2);
+    settle();
+    check(releases_waiting() == 1, $sformatf(
+          "%0d releases wait after a join, expected 1", releases_waiting()));
+    foreach (RELEASE_FILL[i]) begin
+      release_request = RELEASE_FILL[i];
+      wait_cycles(2);
+    end
+    settle();
+    check(release_waiting_bits == '1, $sformatf(
+          "releases waiting %b after four tiles", release_waiting_bits));
+    foreach (RELEASE_FILL[i]) begin
+      check(!release_refused(RELEASE_FILL[i]), $sformatf(
+            "release of waiting tile %0d would be refused", RELEASE_FILL[i]));
+    end
+    check(release_refused(RELEASE_OTHER), "release of a fifth tile would not be refused");
+    count           = total_refused_releases;
+    release_request = 6;
+    wait_cycles(2);
+    release_request = RELEASE_OTHER;
+    wait_cycles(2);
+    settle();
+    check(total_refused_releases == count + 1, "fifth release not refused");
+    check(release_waiting_bits == '1 && release_pending, "queue changed by a join or a refusal");
+
+    // Once the head is refused and its echo taken, all four apply together
+    ingress_hold = 1'b0;
+    free_held_heads();
+    wait_cycles(20);
+    settle();
+    check(!release_pending && release_waiting_bits == '0, "releases still waiting after the echo");
+    check(owed_m[slot][!gen_m[slot]] == 0, $sformatf("slot %0d still owes after the refusal", slot
+          ));
+
     set_timeout(0, 0);
     drain("release");
   endtask
@@ -1480,28 +1573,29 @@ module tb_ni_rob #(
   endtask
 
   initial begin
-    errors           = 0;
-    checks           = 0;
-    cycle            = 0;
-    last_activity    = 0;
-    next_uid         = 0;
-    prescale         = 0;
-    prescale_count   = 0;
-    pause_left       = 0;
-    reset_left       = 0;
-    reset_request    = 1'b0;
-    release_request  = -1;
-    total_late       = 0;
-    total_timeouts   = 0;
-    total_refusals   = 0;
-    total_answers    = 0;
-    total_releases   = 0;
-    total_beats      = 0;
-    max_latency      = 0;
-    latency_samples  = 0;
-    timeout          = '0;
-    prev_rsv_granted = 1'b0;
-    prev_ej_taken    = 1'b0;
+    errors                 = 0;
+    checks                 = 0;
+    cycle                  = 0;
+    last_activity          = 0;
+    next_uid               = 0;
+    prescale               = 0;
+    prescale_count         = 0;
+    pause_left             = 0;
+    reset_left             = 0;
+    reset_request          = 1'b0;
+    release_request        = -1;
+    total_late             = 0;
+    total_timeouts         = 0;
+    total_refusals         = 0;
+    total_answers          = 0;
+    total_releases         = 0;
+    total_refused_releases = 0;
+    total_beats            = 0;
+    max_latency            = 0;
+    latency_samples        = 0;
+    timeout                = '0;
+    prev_rsv_granted       = 1'b0;
+    prev_ej_taken          = 1'b0;
     set_defaults();
     drive_idle();
     clear_reference();
@@ -1559,7 +1653,9 @@ module tb_ni_rob #(
     $display(
         "tb_ni_rob: %0d checks, %0d answers, %0d R beats, %0d timeouts, %0d late, %0d releases",
         checks, total_answers, total_beats, total_timeouts, total_late, total_releases);
-    if (errors == 0 && checks > 1000 && total_timeouts > 0 && total_late > 0 && total_releases > 2)
+    $display("tb_ni_rob: %0d releases refused with four others waiting", total_refused_releases);
+    if (errors == 0 && checks > 1000 && total_timeouts > 0 && total_late > 0 && total_releases > 2
+        && total_refused_releases > 0)
       $display("PASS tb_ni_rob");
     else $error("FAIL tb_ni_rob: %0d errors in %0d checks", errors, checks);
     $finish;
