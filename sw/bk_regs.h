@@ -170,6 +170,116 @@
 #define BK_ERR_LEN_INVALID     4u
 #define BK_ERR_LEN_MISMATCH    5u
 
+/* AXI top: window select in address bits 21:20 */
+#define BK_AXI_WINDOW_SHIFT      20u
+#define BK_AXI_WINDOW_REQ_MESH   0u
+#define BK_AXI_WINDOW_RSP_MESH   1u
+#define BK_AXI_WINDOW_NI         2u
+
+/* Interface windows: y in bits 17:14, x in bits 13:10, offset in bits 9:0 */
+#define BK_NI_Y_SHIFT            14u
+#define BK_NI_X_SHIFT            10u
+#define BK_NI_SIZE               0x400u
+#define BK_NI_BASE(x, y) \
+  ((BK_AXI_WINDOW_NI << BK_AXI_WINDOW_SHIFT) | ((uint32_t)(y) << BK_NI_Y_SHIFT) | \
+   ((uint32_t)(x) << BK_NI_X_SHIFT))
+
+/* Destination as {y, x}, as in DEAD and RELEASE */
+#define BK_NI_TILE_X_SHIFT       0u
+#define BK_NI_TILE_Y_SHIFT       4u
+#define BK_NI_TILE(x, y)         (((uint32_t)(y) << BK_NI_TILE_Y_SHIFT) | (uint32_t)(x))
+
+/* Interface window offsets */
+#define BK_NI_BUILD_OFFSET             0x000u
+#define BK_NI_INIT_TIMEOUT_OFFSET      0x004u
+#define BK_NI_TGT_TIMEOUT_OFFSET       0x008u
+#define BK_NI_PRESCALE_OFFSET          0x00Cu
+#define BK_NI_DEAD_OFFSET              0x010u
+#define BK_NI_DEAD_CLEAR_OFFSET        0x014u
+#define BK_NI_RELEASE_OFFSET           0x018u
+#define BK_NI_ISOLATION_OFFSET         0x01Cu
+#define BK_NI_IRQ_STATUS_OFFSET        0x020u
+#define BK_NI_IRQ_ENABLE_OFFSET        0x024u
+#define BK_NI_STATE_OFFSET             0x028u
+#define BK_NI_REQUESTS_OFFSET          0x040u
+#define BK_NI_RESPONSES_OFFSET         0x044u
+#define BK_NI_REFUSALS_OFFSET          0x048u
+#define BK_NI_INIT_TIMEOUTS_OFFSET     0x04Cu
+#define BK_NI_TGT_TIMEOUTS_OFFSET      0x050u
+#define BK_NI_LATE_DROPS_OFFSET        0x054u
+#define BK_NI_ISOLATED_REQS_OFFSET     0x058u
+#define BK_NI_RELEASE_REFUSALS_OFFSET  0x05Cu
+
+/* BUILD fields */
+#define BK_NI_BUILD_NI_SLOTS_SHIFT         0u
+#define BK_NI_BUILD_NI_SLOTS_MASK          0x3Fu
+#define BK_NI_BUILD_ROB_BLOCKS_SHIFT       6u
+#define BK_NI_BUILD_ROB_BLOCKS_MASK        0x3Fu
+#define BK_NI_BUILD_TGT_SLOTS_SHIFT        12u
+#define BK_NI_BUILD_TGT_SLOTS_MASK         0x3Fu
+#define BK_NI_BUILD_W_BLOCKS_SHIFT         18u
+#define BK_NI_BUILD_W_BLOCKS_MASK          0xFu
+#define BK_NI_BUILD_TGT_READ_BLOCKS_SHIFT  22u
+#define BK_NI_BUILD_TGT_READ_BLOCKS_MASK   0x1Fu
+#define BK_NI_BUILD_ID_W_SHIFT             27u
+#define BK_NI_BUILD_ID_W_MASK              0xFu
+
+/* INIT_TIMEOUT, TGT_TIMEOUT and PRESCALE fields */
+#define BK_NI_INIT_TIMEOUT_VALUE_SHIFT     0u
+#define BK_NI_INIT_TIMEOUT_VALUE_MASK      0xFFFFu
+#define BK_NI_TGT_TIMEOUT_VALUE_SHIFT      0u
+#define BK_NI_TGT_TIMEOUT_VALUE_MASK       0xFFFFu
+#define BK_NI_PRESCALE_VALUE_SHIFT         0u
+#define BK_NI_PRESCALE_VALUE_MASK          0xFFFFu
+
+/* DEAD entries, four of them */
+#define BK_NI_DEAD_ENTRIES                 4u
+#define BK_NI_DEAD_ENTRY_SHIFT(i)          (8u * (uint32_t)(i))
+#define BK_NI_DEAD_ENTRY_MASK              0xFFu
+
+/* DEAD_CLEAR fields */
+#define BK_NI_DEAD_CLEAR_VALID_SHIFT       0u
+#define BK_NI_DEAD_CLEAR_VALID_MASK        0xFu
+#define BK_NI_DEAD_CLEAR_OVERFLOW_SHIFT    4u
+#define BK_NI_DEAD_CLEAR_OVERFLOW_MASK     0x1u
+
+/* RELEASE fields */
+#define BK_NI_RELEASE_TILE_SHIFT           0u
+#define BK_NI_RELEASE_TILE_MASK            0xFFu
+
+/* ISOLATION fields and causes */
+#define BK_NI_ISOLATION_ISOLATED_SHIFT     0u
+#define BK_NI_ISOLATION_ISOLATED_MASK      0x1u
+#define BK_NI_ISOLATION_CAUSE_SHIFT        1u
+#define BK_NI_ISOLATION_CAUSE_MASK         0x7u
+#define BK_NI_ISO_CAUSE_AWREADY            1u
+#define BK_NI_ISO_CAUSE_WREADY             2u
+#define BK_NI_ISO_CAUSE_ARREADY            3u
+#define BK_NI_ISO_CAUSE_FULL               4u
+
+/* IRQ_STATUS fields, also the bits of IRQ_ENABLE */
+#define BK_NI_IRQ_STATUS_INIT_TIMEOUT_SHIFT   0u
+#define BK_NI_IRQ_STATUS_INIT_TIMEOUT_MASK    0x1u
+#define BK_NI_IRQ_STATUS_TGT_TIMEOUT_SHIFT    1u
+#define BK_NI_IRQ_STATUS_TGT_TIMEOUT_MASK     0x1u
+#define BK_NI_IRQ_STATUS_ISOLATION_SHIFT      2u
+#define BK_NI_IRQ_STATUS_ISOLATION_MASK       0x1u
+#define BK_NI_IRQ_STATUS_DEAD_OVERFLOW_SHIFT  3u
+#define BK_NI_IRQ_STATUS_DEAD_OVERFLOW_MASK   0x1u
+#define BK_NI_IRQ_STATUS_LATE_DROP_SHIFT      4u
+#define BK_NI_IRQ_STATUS_LATE_DROP_MASK       0x1u
+
+/* STATE fields and reset value */
+#define BK_NI_STATE_INIT_IDLE_SHIFT        0u
+#define BK_NI_STATE_INIT_IDLE_MASK         0x1u
+#define BK_NI_STATE_TGT_IDLE_SHIFT         1u
+#define BK_NI_STATE_TGT_IDLE_MASK          0x1u
+#define BK_NI_STATE_RELEASE_WAITING_SHIFT  2u
+#define BK_NI_STATE_RELEASE_WAITING_MASK   0x1u
+#define BK_NI_STATE_DRAINED_SHIFT          3u
+#define BK_NI_STATE_DRAINED_MASK           0x1u
+#define BK_NI_STATE_RESET                  0xBu
+
 /* Field access */
 #define BK_FIELD_GET(value, reg, field) \
   (((value) >> BK_##reg##_##field##_SHIFT) & BK_##reg##_##field##_MASK)

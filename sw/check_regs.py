@@ -31,12 +31,176 @@ def table_rows(text, caption):
     return rows[1:]
 
 
+# Header names of the interface window's fields, in the order in which the
+# register table gives their bit ranges. BUILD takes the names from the table.
+NI_FIELDS = {
+    "BUILD": None,
+    "INIT_TIMEOUT": ["VALUE"],
+    "TGT_TIMEOUT": ["VALUE"],
+    "PRESCALE": ["VALUE"],
+    "DEAD": [],
+    "DEAD_CLEAR": ["VALID", "OVERFLOW"],
+    "RELEASE": ["TILE"],
+    "ISOLATION": ["ISOLATED", "CAUSE"],
+    "IRQ_STATUS": ["INIT_TIMEOUT", "TGT_TIMEOUT", "ISOLATION", "DEAD_OVERFLOW", "LATE_DROP"],
+    "IRQ_ENABLE": [],
+    "STATE": ["INIT_IDLE", "TGT_IDLE", "RELEASE_WAITING", "DRAINED"],
+    "REQUESTS": [],
+    "RESPONSES": [],
+    "REFUSALS": [],
+    "INIT_TIMEOUTS": [],
+    "TGT_TIMEOUTS": [],
+    "LATE_DROPS": [],
+    "ISOLATED_REQS": [],
+    "RELEASE_REFUSALS": [],
+}
+NUMBERS = {"two": 2, "three": 3, "four": 4, "five": 5, "six": 6, "eight": 8}
+
+
+def bit_ranges(fields):
+    """Bit ranges of a field description, in order and without repeats, as (high, low)."""
+    ranges = []
+    for high, low in re.findall(r"\[(\d+)(?::(\d+))?\]", fields):
+        item = (int(high), int(low or high))
+        if item not in ranges:
+            ranges.append(item)
+    return ranges
+
+
+def ni_checks(text, axi_pkg):
+    """Items of the interface's specification: windows of the AXI top, offsets and fields."""
+    checks = []
+    problems = []
+
+    # Window select of the AXI top and the interface windows
+    match = re.search(r"APB4 accesses use ``paddr_i\[(\d+):(\d+)\]`` to select a window", text)
+    if not match:
+        raise SystemExit("check_regs: no window select in the interface specification")
+    checks.append(("BK_AXI_WINDOW_SHIFT", int(match.group(2))))
+    window_shift = int(match.group(2))
+    windows = table_rows(text, "APB4 accesses use")
+    names = {"Request mesh": "REQ_MESH", "Response mesh": "RSP_MESH", "Interface of tile": "NI"}
+    seen = set()
+    for row in windows:
+        if len(row) != 2 or not row[0].isdigit():
+            problems.append(f"unparsed window row {row}")
+            continue
+        for start, name in names.items():
+            if row[1].startswith(start):
+                checks.append((f"BK_AXI_WINDOW_{name}", int(row[0])))
+                seen.add(name)
+        if row[1].startswith("Interface of tile"):
+            place = re.fullmatch(
+                r"Interface of tile ``x = paddr_i\[(\d+):(\d+)\]``, ``y = paddr_i\[(\d+):(\d+)\]``, "
+                r"offset ``paddr_i\[(\d+):0\]``,.*", row[1])
+            if not place:
+                problems.append(f"unparsed interface window row {row}")
+                continue
+            x_high, x_low, y_high, y_low, offset_high = (int(value) for value in place.groups())
+            checks.append(("BK_NI_X_SHIFT", x_low))
+            checks.append(("BK_NI_Y_SHIFT", y_low))
+            checks.append(("BK_NI_SIZE", 1 << (offset_high + 1)))
+            checks.append(("BK_NI_BASE(3, 5)", (int(row[0]) << window_shift) | (5 << y_low) | (3 << x_low)))
+            checks.append(("BK_NI_TILE_Y_SHIFT", x_high - x_low + 1))
+            checks.append(("BK_NI_TILE(3, 5)", (5 << (x_high - x_low + 1)) | 3))
+        elif not row[1].startswith(("Request mesh", "Response mesh", "Unmapped")):
+            problems.append(f"unknown window {row}")
+    if seen != set(names.values()):
+        problems.append(f"windows found: {sorted(seen)}")
+
+    # Size of the dead list
+    match = re.search(r"The dead list holds (\w+) destinations", text)
+    if not match or match.group(1) not in NUMBERS:
+        raise SystemExit("check_regs: no size of the dead list in the interface specification")
+    checks.append(("BK_NI_DEAD_ENTRIES", NUMBERS[match.group(1)]))
+
+    # Registers of the interface window
+    rows = table_rows(text, "Interface window (offsets")
+    offsets = {}
+    for row in rows:
+        if len(row) != 5:
+            problems.append(f"unparsed register row {row}")
+            continue
+        offset, name, access, reset, fields = row
+        name = name.strip("`")
+        if not re.fullmatch(r"0x[0-9A-F]{3}", offset) or access not in ("RO", "RW", "WO", "RW1C"):
+            problems.append(f"unparsed register row {row}")
+            continue
+        if name not in NI_FIELDS:
+            problems.append(f"register {name} has no header names in check_regs.py")
+            continue
+        offsets[name] = int(offset, 16)
+        checks.append((f"BK_NI_{name}_OFFSET", int(offset, 16)))
+        if reset not in ("build", "0"):
+            checks.append((f"BK_NI_{name}_RESET", int(reset, 16)))
+        ranges = bit_ranges(fields)
+        if name == "BUILD":
+            named = re.findall(r"\[(\d+):(\d+)\] ``(\w+)``", fields)
+            if len(named) != len(ranges) or not named:
+                problems.append(f"unparsed BUILD fields '{fields}'")
+            fields_of = [(int(high), int(low), field) for high, low, field in named]
+        elif name == "DEAD":
+            if "``[8i+7:8i]``" not in fields:
+                problems.append(f"unparsed DEAD fields '{fields}'")
+            checks.append(("BK_NI_DEAD_ENTRY_SHIFT(1)", 8))
+            checks.append(("BK_NI_DEAD_ENTRY_MASK", 0xFF))
+            fields_of = []
+        else:
+            if len(ranges) != len(NI_FIELDS[name]):
+                problems.append(f"{name}: {len(ranges)} bit ranges in '{fields}', "
+                                f"{len(NI_FIELDS[name])} names in check_regs.py")
+                continue
+            fields_of = [(high, low, field) for (high, low), field in zip(ranges, NI_FIELDS[name])]
+        for high, low, field in fields_of:
+            checks.append((f"BK_NI_{name}_{field}_SHIFT", low))
+            checks.append((f"BK_NI_{name}_{field}_MASK", (1 << (high - low + 1)) - 1))
+        if name == "ISOLATION":
+            causes = re.search(r"cause \(([^)]*)\)", fields)
+            if not causes:
+                problems.append(f"no isolation causes in '{fields}'")
+                continue
+            for item in causes.group(1).split(", "):
+                cause = re.fullmatch(r"(\d+) (?:``(\w+)``|(\w+)\b.*)", item)
+                if not cause:
+                    problems.append(f"unparsed isolation cause '{item}'")
+                    continue
+                checks.append((f"BK_NI_ISO_CAUSE_{(cause.group(2) or cause.group(3)).upper()}",
+                               int(cause.group(1))))
+    missing = sorted(set(NI_FIELDS) - set(offsets))
+    if missing:
+        problems.append(f"registers not in the table: {', '.join(missing)}")
+
+    # The RTL package gives the same offsets
+    package = dict((name, int(value, 16)) for name, value in re.findall(
+        r"localparam logic \[NI_OFFSET_W-1:0\] NI_REG_(\w+) = 10'h([0-9A-Fa-f]+);",
+        pathlib.Path(axi_pkg).read_text()))
+    if package != offsets:
+        wrong = sorted(set(package.items()) ^ set(offsets.items()))
+        problems.append(f"{axi_pkg} differs from the table in {wrong}")
+
+    if problems:
+        for problem in problems:
+            print(f"check_regs: FAIL: {problem}")
+        return None
+    print(f"check_regs: {len(offsets)} interface registers parsed")
+    return checks
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--header", required=True)
     parser.add_argument("--doc", required=True)
     parser.add_argument("--build", required=True)
+    parser.add_argument("--ni-doc", help="interface specification, by default ni.rst beside --doc")
+    parser.add_argument("--axi-pkg",
+                        help="RTL package of the interface offsets, by default rtl/bk_axi_pkg.sv")
     args = parser.parse_args()
+    ni_doc = pathlib.Path(args.ni_doc or pathlib.Path(args.doc).with_name("ni.rst"))
+    root = pathlib.Path(args.doc).resolve().parent.parent
+    axi_pkg = pathlib.Path(args.axi_pkg or root / "rtl" / "bk_axi_pkg.sv")
+    for path in (ni_doc, axi_pkg):
+        if not path.is_file():
+            raise SystemExit(f"check_regs: {path} not found")
 
     text = pathlib.Path(args.doc).read_text()
     checks = []
@@ -108,6 +272,13 @@ def main():
     if len(checks) < 20:
         raise SystemExit(f"check_regs: only {len(checks)} items parsed from {args.doc}")
 
+    interface = ni_checks(ni_doc.read_text(), axi_pkg)
+    if interface is None:
+        return 1
+    if len(interface) < 60:
+        raise SystemExit(f"check_regs: only {len(interface)} items parsed from {ni_doc}")
+    checks += interface
+
     build = pathlib.Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     source = build / "check_regs.c"
@@ -124,7 +295,7 @@ def main():
         sys.stderr.write(result.stderr)
         print(f"check_regs: FAIL ({len(checks)} items)")
         return 1
-    print(f"check_regs: {len(checks)} items of the specification match {args.header}")
+    print(f"check_regs: {len(checks)} items of the specifications match {args.header}")
     return 0
 
 
