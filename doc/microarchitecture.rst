@@ -423,6 +423,19 @@ bk_epoch
   the next head unchecked. ``idle_o`` of the ingress is high when no packet
   is part way into the local input port and its credits are home.
 
+  ``tile_status_o`` is registered. ``paused`` and ``disabled`` are
+  registers of ``bk_epoch``, loaded from the open state of the ingress and
+  the node's enabled bit, so each follows its source one cycle later.
+  ``busy`` is a register of ``bk_ingress``, loaded from the next state of its
+  front register, skid entry and error response. It is therefore high in
+  exactly the cycles in which the ingress holds a beat taken from the tile
+  (waiting for its check, for a credit or to be dropped) or an error
+  response not yet taken, from the cycle after the beat's handshake on. A
+  head held unchecked while the ingress is closed keeps ``busy`` high
+  although ``idle_o`` is high, because that head has not entered the
+  network. The interface uses ``busy`` to know that no refusal of a taken
+  head can still come.
+
   The router's own idle state is ``idle_i`` (FIFOs, link registers,
   ejection buffer and output credits) and the ingress idle, or high when the
   node is disabled. In the run phase it goes up the tree as it is. From the
@@ -442,10 +455,14 @@ bk_epoch
   ``retire_ack_o`` rise at the end of boot.
   Assertions: the ingress is open only in the run phase, ``retire_ack_o``
   never falls, an acknowledged tile is disabled, a drained node reports
-  every credit home, and the phase commands come in epoch order. Cover
+  every credit home, the phase commands come in epoch order, and in
+  ``bk_ingress`` ``busy`` equals the OR of the front, skid and error
+  registers and is high in the cycle after every accepted beat. Cover
   points in ``bk_ingress``: each error code taken on the error channel
   (``c_err_dst_outside``, ``c_err_dst_disabled``, ``c_err_src_disabled``,
-  ``c_err_len_invalid``, ``c_err_len_mismatch``).
+  ``c_err_len_invalid``, ``c_err_len_mismatch``) and a head held for a
+  credit with ``busy`` high (``c_busy_held_head``). Cover point in
+  ``bk_epoch``: a rise of ``busy`` (``c_busy_rise``).
 
 bk_regs
   The router window. A ``TREE_READ`` or ``TREE_WRITE`` whose ``target`` is

@@ -146,9 +146,10 @@ Release and drain, between ``bk_ni_rob`` and ``bk_ni``:
      - to ``bk_ni_rob``
      - No request packet is part way into the request mesh (the injection
        arbiter is not locked)
-   * - ``req_paused``, ``req_disabled``
+   * - ``req_paused``, ``req_disabled``, ``req_busy``
      - to ``bk_ni_rob``
-     - The tile's status in the request mesh
+     - The tile's status in the request mesh. ``req_busy`` is high while the
+       tile's ingress holds a beat it has taken or an error response.
    * - ``paused_i``
      - to ``bk_ni_rob``
      - The tile is paused in either mesh, which holds the initiator timers
@@ -189,6 +190,11 @@ Register window, between ``bk_ni_regs`` and the units:
    * - ``release_pending``
      - rob, regs
      - A release waits, read as ``STATE[2]``
+   * - ``release_waiting``, ``release_waiting_tile``
+     - rob, regs
+     - The four release entries and their tiles, registers of
+       ``bk_ni_rob_timeout``, from which the window decides whether a
+       ``RELEASE`` write is refused
    * - ``isolate``, ``isolate_cause``
      - tgt, regs
      - One-cycle pulse when an isolation trigger first fires, with its cause
@@ -542,12 +548,28 @@ empty entry unless it is listed, and sets the overflow bit when all four
 entries are taken.
 
 A write of ``RELEASE`` is kept in one of four pending entries, and a tile
-already pending is not entered twice. A fifth tile written while four are
-pending is lost, which ``a_release_room`` reports. The pending
-releases are applied together, clearing every owed count whose destination
-they name, once ``req_inj_idle`` is high, the request mesh does not pause the
-tile and no echo is offered, for three cycles in a row. The three cycles cover
-the ingress registers between an accepted head and its refusal (case CE1).
+already pending is not entered twice, so the write joins that entry. The
+pending releases are applied together, clearing every owed count whose
+destination they name, once the release condition has held for three cycles
+in a row::
+
+   release_safe = req_inj_idle && !req_paused && !req_err_valid && !req_busy
+
+The three cycles cover the ingress registers between an accepted head and its
+refusal (case CE1). ``req_busy`` covers a head that the ingress holds for
+longer, while its local input port has no credit, whose refusal could
+otherwise come after the release (case CE4).
+
+``bk_ni_regs`` refuses a ``RELEASE`` write of a tile that is not pending
+while all four entries are taken. It decides in the first access cycle, from
+``release_waiting`` and ``release_waiting_tile`` and the written tile, and
+registers the decision as ``PSLVERR``. A refused write sends no
+``release_valid`` pulse and is counted in ``RELEASE_REFUSALS``. The entries
+seen in the first access cycle already hold the previous write's release,
+because the APB setup cycle separates two accesses. Between the decision and
+the pulse an entry can only be freed, so an accepted release always finds
+room, which ``a_release_room`` checks in both units. A write decided as
+refused stays refused even when the entries are applied in its wait state.
 
 Target
 ------
@@ -843,8 +865,9 @@ cycle use registered copies instead of ``$past``, as in the mesh.
      - R stable until taken, one block per chunk, no block for a local read,
        the slot in delivery never picked again
    * - ``bk_ni_rob_timeout``
-     - Room for a release, a late completion only where one is owed, a
-       timeout only of a waiting slot and never over owed completions
+     - Room for every release that arrives, a late completion only where
+       one is owed, a timeout only of a waiting slot and never over owed
+       completions
    * - ``bk_ni_tgt``
      - AR and AW stable, ``RREADY`` high with a read outstanding, an answer
        only after the slave's last beat or B or a timeout, kept beats within
@@ -863,7 +886,9 @@ cycle use registered copies instead of ``$past``, as in the mesh.
    * - ``bk_ni_regs``
      - APB4 handshake: ``PENABLE`` with ``PSEL``, setup then access, request
        held, ``PREADY`` only in an access, exactly one wait state,
-       ``PSLVERR`` with ``PREADY``
+       ``PSLVERR`` with ``PREADY``, a ``RELEASE`` write refused exactly when
+       four other releases waited in its first access cycle, and no release
+       pulse into a full queue
    * - ``bk_ram``
      - Known enables, addresses within ``DEPTH``
    * - ``bk_retire_seq``

@@ -367,11 +367,29 @@ module bk_ni_regs
   assign unused = ^{DATA_W, FLIT_W, pstrb_i};
 
   // Assertions on the APB handshake
-  logic                      past_setup_q;
-  logic                      past_wait_q;
-  logic   [ NI_OFFSET_W-1:0] past_paddr_q;
-  logic                      past_pwrite_q;
-  logic   [  APB_DATA_W-1:0] past_pwdata_q;
+  logic                   past_setup_q;
+  logic                   past_wait_q;
+  logic [NI_OFFSET_W-1:0] past_paddr_q;
+  logic                   past_pwrite_q;
+  logic [ APB_DATA_W-1:0] past_pwdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_setup_q  <= 1'b0;
+      past_wait_q   <= 1'b0;
+      past_paddr_q  <= '0;
+      past_pwrite_q <= 1'b0;
+      past_pwdata_q <= '0;
+    end else begin
+      past_setup_q  <= psel_i && !penable_i;
+      past_wait_q   <= access && !pready_o;
+      past_paddr_q  <= paddr_i;
+      past_pwrite_q <= pwrite_i;
+      past_pwdata_q <= pwdata_i;
+    end
+  end
+
+  // Keep last cycle's release entries for the refusal check
   logic   [DEAD_ENTRIES-1:0] past_waiting_q;
   coord_t [DEAD_ENTRIES-1:0] past_waiting_tile_q;
   logic   [DEAD_ENTRIES-1:0] past_joins;
@@ -379,19 +397,9 @@ module bk_ni_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_setup_q        <= 1'b0;
-      past_wait_q         <= 1'b0;
-      past_paddr_q        <= '0;
-      past_pwrite_q       <= 1'b0;
-      past_pwdata_q       <= '0;
       past_waiting_q      <= '0;
       past_waiting_tile_q <= '0;
     end else begin
-      past_setup_q        <= psel_i && !penable_i;
-      past_wait_q         <= access && !pready_o;
-      past_paddr_q        <= paddr_i;
-      past_pwrite_q       <= pwrite_i;
-      past_pwdata_q       <= pwdata_i;
       past_waiting_q      <= release_waiting_i;
       past_waiting_tile_q <= release_waiting_tile_i;
     end
