@@ -721,22 +721,35 @@ module bk_ni_tgt
 
   // Events and status
 
-  logic timeout_q;
-  logic late_drop_q;
-  logic isolated_request_q;
-  logic refusal_q;
+  logic                  timeout_q;
+  logic                  late_drop_q;
+  logic                  isolated_request_q;
+  logic                  refusal_q;
+  logic                  r_late;
+  logic                  b_late;
+  logic [SLOT_IDX_W+1:0] late_total;
+  logic [SLOT_IDX_W+1:0] late_backlog_q;
 
   assign rsp_err_ready_o = 1'b1;
+
+  // Send late drops one per cycle. A last R beat and a B can both be late in
+  // one cycle, and each timed-out slot drops one answer, so the backlog stays
+  // within the table.
+  assign r_late          = |(r_match & timed_out_q) && r_last_q;
+  assign b_late          = |(b_match & timed_out_q);
+  assign late_total      = late_backlog_q + (SLOT_IDX_W + 2)'(r_late) + (SLOT_IDX_W + 2)'(b_late);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timeout_q          <= 1'b0;
       late_drop_q        <= 1'b0;
+      late_backlog_q     <= '0;
       isolated_request_q <= 1'b0;
       refusal_q          <= 1'b0;
     end else begin
       timeout_q          <= |timeout_fire;
-      late_drop_q        <= |((r_match &{TGT_SLOTS{r_last_q}} | b_match) & timed_out_q);
+      late_drop_q        <= late_total != '0;
+      late_backlog_q     <= late_total - (SLOT_IDX_W + 2)'(late_total != '0);
       isolated_request_q <= iso_push;
       refusal_q          <= rsp_err_valid_i;
     end
@@ -857,6 +870,10 @@ module bk_ni_tgt
     |r_match |-> rcount_q[r_slot] <= COUNT_W'(beats_q[r_slot]))
   else $error("bk_ni_tgt: more R beats than the burst has");
 
+
+  a_late_backlog :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(late_backlog_q) <= TGT_SLOTS)
+  else $error("bk_ni_tgt: late drop backlog above the table size");
 
   a_iso_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) iso_push |-> iso_room || iso_pop)
