@@ -168,6 +168,8 @@ module bk_ni_tgt
   slot_vec_t                                    due_q;
   slot_vec_t                                    answered_q;
   slot_vec_t                                    timed_out_q;
+  slot_vec_t                                    taken_q;
+  slot_vec_t                                    w_taken_q;
   slot_vec_t                                    has_block_q;
   slot_vec_t                                    w_done_q;
   slot_vec_t                                    w_zero_q;
@@ -196,6 +198,9 @@ module bk_ni_tgt
   slot_vec_t                  pick;
   logic                       ar_staged;
   slot_vec_t                  timeout_fire;
+  slot_vec_t                  ar_take;
+  slot_vec_t                  aw_take;
+  slot_vec_t                  w_last_take;
   slot_vec_t                  w_finish;
   slot_vec_t                  w_stop;
   slot_vec_t                  retire;
@@ -216,6 +221,8 @@ module bk_ni_tgt
   logic                       w_stop_pulse;
   logic      [SLOT_IDX_W-1:0] w_stop_slot;
   logic      [SLOT_IDX_W-1:0] w_slot;
+  logic                       w_last_pulse;
+  logic      [SLOT_IDX_W-1:0] w_last_slot;
 
   assign slot_room = !(&valid_q);
   assign free_slot = lowest_slot(~valid_q);
@@ -251,6 +258,8 @@ module bk_ni_tgt
     .w_finish_o     (w_finish_pulse),
     .w_stop_o       (w_stop_pulse),
     .w_stop_slot_o  (w_stop_slot),
+    .w_last_taken_o (w_last_pulse),
+    .w_last_slot_o  (w_last_slot),
     .m_wvalid_o     (m_wvalid_o),
     .m_wready_i     (m_wready_i),
     .m_wdata_o      (m_wdata_o),
@@ -266,6 +275,13 @@ module bk_ni_tgt
     w_stop = '0;
     if (w_stop_pulse) begin
       w_stop[w_stop_slot] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    w_last_take = '0;
+    if (w_last_pulse) begin
+      w_last_take[w_last_slot] = 1'b1;
     end
   end
 
@@ -307,6 +323,8 @@ module bk_ni_tgt
         due_q[s]       <= 1'b0;
         answered_q[s]  <= 1'b0;
         timed_out_q[s] <= 1'b0;
+        taken_q[s]     <= 1'b0;
+        w_taken_q[s]   <= 1'b0;
         has_block_q[s] <= 1'b0;
         w_done_q[s]    <= 1'b0;
         w_zero_q[s]    <= 1'b0;
@@ -323,6 +341,8 @@ module bk_ni_tgt
         due_q[s]       <= 1'b0;
         answered_q[s]  <= 1'b0;
         timed_out_q[s] <= 1'b0;
+        taken_q[s]     <= 1'b0;
+        w_taken_q[s]   <= req_tag.kind == KIND_READ;
         has_block_q[s] <= 1'b0;
         w_done_q[s]    <= req_tag.kind == KIND_READ;
         w_zero_q[s]    <= 1'b0;
@@ -345,6 +365,14 @@ module bk_ni_tgt
         end
         if (aw_issue[s]) begin
           issued_q[s] <= 1'b1;
+        end
+
+        // Note the slave's handshakes, which start the timer
+        if (ar_take[s] || aw_take[s]) begin
+          taken_q[s] <= 1'b1;
+        end
+        if (w_last_take[s]) begin
+          w_taken_q[s] <= 1'b1;
         end
 
         // Take slave answers
@@ -517,6 +545,9 @@ module bk_ni_tgt
     end
   end
 
+  assign ar_take      = m_arready_i ? ar_held_q : '0;
+  assign aw_take      = m_awready_i ? aw_held_q : '0;
+
   assign m_arvalid_o  = m_arvalid_q;
   assign m_arid_o     = ar_id_q;
   assign m_araddr_o   = ar_attr_q.addr;
@@ -685,15 +716,12 @@ module bk_ni_tgt
 
   // Target timeout and isolation
   slot_vec_t timeout_wait;
-  slot_vec_t unaccepted;
+  slot_vec_t started;
 
   // An answer of the slave in the same cycle wins, and the timeout waits
   assign timeout_wait = valid_q & ~timed_out_q & ~done_q & ~due_q & ~answered_q & ~r_match
       & ~b_match;
-  // Isolate only for a request offered to the slave and not taken. A request
-  // still queued for a staging block has not met the slave's READY, and one
-  // taken in the timeout cycle has reached the slave.
-  assign unaccepted = (m_arready_i ? '0 : ar_held_q) | (m_awready_i ? '0 : aw_held_q);
+  assign started = taken_q & w_taken_q;
 
   bk_ni_tgt_time #(
     .TGT_SLOTS(TGT_SLOTS)
@@ -705,9 +733,8 @@ module bk_ni_tgt
     .timeout_i         (timeout_i),
     .isolated_i        (isolated_i),
     .alloc_i           (alloc_slot),
+    .started_i         (started),
     .waiting_i         (timeout_wait),
-    .unaccepted_i      (unaccepted),
-    .write_i           (write_q),
     .full_i            (&valid_q),
     .oldest_timed_out_i(|(oldest(valid_q, older_q) & timed_out_q)),
     .head_waiting_i    (head_waiting),
@@ -870,6 +897,16 @@ module bk_ni_tgt
     |r_match |-> rcount_q[r_slot] <= COUNT_W'(beats_q[r_slot]))
   else $error("bk_ni_tgt: more R beats than the burst has");
 
+
+  a_timeout_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (timeout_fire & ~started) != '0 |-> isolated_i)
+  else $error("bk_ni_tgt: timeout of a slot whose request the slave has not taken");
+
+  a_take_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((ar_take | aw_take) & ~(valid_q & issued_q & ~taken_q)) == '0
+    && (w_last_take & ~(valid_q & write_q & ~w_taken_q)) == '0)
+  else $error("bk_ni_tgt: handshake of a slot that is free or already taken");
 
   a_late_backlog :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(late_backlog_q) <= TGT_SLOTS)

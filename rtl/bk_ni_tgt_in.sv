@@ -36,6 +36,8 @@ module bk_ni_tgt_in
   output logic                       w_finish_o,
   output logic                       w_stop_o,
   output logic      [SLOT_IDX_W-1:0] w_stop_slot_o,
+  output logic                       w_last_taken_o,
+  output logic      [SLOT_IDX_W-1:0] w_last_slot_o,
   // W channel toward the slave
   output logic                       m_wvalid_o,
   input  logic                       m_wready_i,
@@ -157,17 +159,18 @@ module bk_ni_tgt_in
   assign busy_o         = intake_q != INTAKE_HEAD || !head_first;
 
   // Stream W beats in AW order
-  logic                                 w_real;
-  logic                                 w_fill;
-  logic                                 w_push;
-  logic                                 w_last;
-  logic                                 w_pop;
-  logic [       BEAT_W-1:0]             w_beat_q;
-  logic [QUEUE_COUNT_W-1:0]             wq_count_q;
-  logic [QUEUE_COUNT_W-1:0]             wq_write_at;
-  logic [  QUEUE_DEPTH-1:0][DATA_W-1:0] wq_data_q;
-  logic [  QUEUE_DEPTH-1:0][STRB_W-1:0] wq_strb_q;
-  logic [  QUEUE_DEPTH-1:0]             wq_last_q;
+  logic                                     w_real;
+  logic                                     w_fill;
+  logic                                     w_push;
+  logic                                     w_last;
+  logic                                     w_pop;
+  logic [       BEAT_W-1:0]                 w_beat_q;
+  logic [QUEUE_COUNT_W-1:0]                 wq_count_q;
+  logic [QUEUE_COUNT_W-1:0]                 wq_write_at;
+  logic [  QUEUE_DEPTH-1:0][    DATA_W-1:0] wq_data_q;
+  logic [  QUEUE_DEPTH-1:0][    STRB_W-1:0] wq_strb_q;
+  logic [  QUEUE_DEPTH-1:0]                 wq_last_q;
+  logic [  QUEUE_DEPTH-1:0][SLOT_IDX_W-1:0] wq_slot_q;
 
   assign w_for_intake  = w_valid_i && w_slot_i == intake_slot_q && !w_zero_i;
   assign w_room        = wq_count_q != QUEUE_COUNT_W'(QUEUE_DEPTH);
@@ -213,13 +216,16 @@ module bk_ni_tgt_in
     if (!rst_ni) begin
       wq_count_q <= '0;
       wq_last_q  <= '0;
+      wq_slot_q  <= '0;
     end else begin
       wq_count_q <= wq_write_at + QUEUE_COUNT_W'(w_push);
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         if (w_push && 32'(wq_write_at) == i) begin
           wq_last_q[i] <= w_last;
+          wq_slot_q[i] <= w_slot_i;
         end else if (w_pop && i < QUEUE_DEPTH - 1) begin
           wq_last_q[i] <= wq_last_q[i+1];
+          wq_slot_q[i] <= wq_slot_q[i+1];
         end
       end
     end
@@ -240,10 +246,14 @@ module bk_ni_tgt_in
     end
   end
 
-  assign m_wvalid_o = wq_count_q != '0;
-  assign m_wdata_o  = wq_data_q[0];
-  assign m_wstrb_o  = wq_strb_q[0];
-  assign m_wlast_o  = wq_last_q[0];
+  assign m_wvalid_o     = wq_count_q != '0;
+  assign m_wdata_o      = wq_data_q[0];
+  assign m_wstrb_o      = wq_strb_q[0];
+  assign m_wlast_o      = wq_last_q[0];
+
+  // Name the write whose last beat the slave takes
+  assign w_last_taken_o = w_pop && wq_last_q[0];
+  assign w_last_slot_o  = wq_slot_q[0];
 
   logic unused;
   assign unused = ^{header_bits, tag};

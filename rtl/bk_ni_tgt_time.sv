@@ -14,9 +14,8 @@ module bk_ni_tgt_time
   input  logic                       isolated_i,
   // Slot state
   input  logic       [TGT_SLOTS-1:0] alloc_i,
+  input  logic       [TGT_SLOTS-1:0] started_i,
   input  logic       [TGT_SLOTS-1:0] waiting_i,
-  input  logic       [TGT_SLOTS-1:0] unaccepted_i,
-  input  logic       [TGT_SLOTS-1:0] write_i,
   input  logic                       full_i,
   input  logic                       oldest_timed_out_i,
   input  logic                       head_waiting_i,
@@ -36,20 +35,26 @@ module bk_ni_tgt_time
   logic                                   timing;
   logic                                   count_tick;
   logic      [TGT_SLOTS-1:0][TIMER_W-1:0] timer_q;
+  slot_vec_t                              running;
   slot_vec_t                              expired;
   slot_vec_t                              timeout_wait;
 
   assign timing     = timeout_i != '0;
   assign count_tick = tick_i && !paused_i;
 
-  // Count ticks from intake, holding at the timeout
+  // Count ticks once the slave has taken the request, holding at the timeout.
+  // Isolation runs every timer, so that each slot is answered. A timer that is
+  // not running stays at zero, which also restarts a slot that isolation
+  // counted but whose request the slave had not taken when isolation ended.
+  assign running    = started_i | {TGT_SLOTS{isolated_i}};
+
   for (genvar s = 0; s < TGT_SLOTS; s++) begin : g_timer
-    assign expired[s] = timing && timer_q[s] >= timeout_i;
+    assign expired[s] = timing && running[s] && timer_q[s] >= timeout_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         timer_q[s] <= '0;
-      end else if (alloc_i[s]) begin
+      end else if (alloc_i[s] || !running[s]) begin
         timer_q[s] <= '0;
       end else if (count_tick && timer_q[s] < timeout_i) begin
         timer_q[s] <= timer_q[s] + TIMER_W'(1);
@@ -99,9 +104,8 @@ module bk_ni_tgt_time
     end
   end
 
-  // Name the first isolation trigger. A slot that times out before the slave
-  // took its AR or AW counts as READY held low on that channel. A full table
-  // isolates only once a request waits for a slot.
+  // Name the first isolation trigger. A full table isolates only once a
+  // request waits for a slot.
   logic       trigger;
   iso_cause_e trigger_cause;
   logic       isolate_d;
@@ -112,13 +116,11 @@ module bk_ni_tgt_time
   always_comb begin
     trigger       = 1'b1;
     trigger_cause = ISO_NONE;
-    if ((aw_stalled_i && timing && aw_stall_q >= timeout_i)
-        || |(timeout_o & unaccepted_i & write_i)) begin
+    if (aw_stalled_i && timing && aw_stall_q >= timeout_i) begin
       trigger_cause = ISO_AWREADY;
     end else if (w_stalled_i && timing && w_stall_q >= timeout_i) begin
       trigger_cause = ISO_WREADY;
-    end else if ((ar_stalled_i && timing && ar_stall_q >= timeout_i)
-                 || |(timeout_o & unaccepted_i & ~write_i)) begin
+    end else if (ar_stalled_i && timing && ar_stall_q >= timeout_i) begin
       trigger_cause = ISO_ARREADY;
     end else if (full_i && oldest_timed_out_i && head_waiting_i) begin
       trigger_cause = ISO_FULL;

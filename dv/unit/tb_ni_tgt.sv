@@ -56,15 +56,25 @@ module tb_ni_tgt;
     logic        [       2:0] prot;
     logic        [       3:0] qos;
     logic        [       3:0] region;
-    data_t                    wdata        [$];
-    strb_t                    wstrb        [$];
+    data_t                    wdata            [$];
+    strb_t                    wstrb            [$];
     // Progress seen by the testbench
     bit                       iso;
     int unsigned              take_cycle;
     int unsigned              take_ticks;
+    bit                       in_table;
     bit                       issued;
-    data_t                    rdata        [$];
-    axi_resp_e                rresp        [$];
+    bit                       started;
+    int unsigned              start_cycle;
+    int unsigned              start_ticks;
+    bit                       running;
+    bit                       run_by_isolation;
+    int unsigned              run_cycle;
+    int unsigned              run_ticks;
+    int unsigned              issue_cycle;
+    int unsigned              w_last_cycle;
+    data_t                    rdata            [$];
+    axi_resp_e                rresp            [$];
     int unsigned              w_count;
     bit                       w_zero;
     bit                       w_done;
@@ -239,8 +249,11 @@ module tb_ni_tgt;
   int unsigned  w_ready_percent;
   int unsigned  rsp_ready_percent;
   int unsigned  r_gap_percent;
+  int unsigned  r_delay_min;
   int unsigned  r_delay_max;
+  int unsigned  b_delay_min;
   int unsigned  b_delay_max;
+  int unsigned  ej_last_delay;
   r_order_e     r_order;
   int unsigned  extreme_ids;
   bit           mute_reads;
@@ -282,6 +295,10 @@ module tb_ni_tgt;
   int unsigned  last_rsp_head_cycle;
   int unsigned  last_timeout_cycle;
   int unsigned  most_passed;
+  int unsigned  head_wait_cycles;
+  int unsigned  longest_queue_ticks;
+  int unsigned  isolation_cycle;
+  int unsigned  first_timeout_cycle;
 
   // Queues of the reference
   request_c     send_q               [$];
@@ -314,6 +331,51 @@ module tb_ni_tgt;
 
   function automatic int key_of(coord_t src, ni_tag_t tag);
     return int'({src, tag});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // When each target timer runs
+
+  // The slave has taken the request. A timer that isolation already runs keeps its count.
+  function automatic void mark_started(request_c r);
+    r.started     = 1'b1;
+    r.start_cycle = cycle;
+    r.start_ticks = unpaused_ticks;
+    if (!r.running) begin
+      r.running   = 1'b1;
+      r.run_cycle = cycle;
+      r.run_ticks = unpaused_ticks;
+    end
+    if (r.in_table && unpaused_ticks - r.take_ticks > longest_queue_ticks) begin
+      longest_queue_ticks = unpaused_ticks - r.take_ticks;
+    end
+  endfunction
+
+  // Isolation runs the timer of every slot
+  function automatic void isolation_begins();
+    isolation_cycle = cycle;
+    foreach (live[key]) begin
+      request_c r;
+      r = live[key];
+      if (r.in_table && !r.running) begin
+        r.running          = 1'b1;
+        r.run_by_isolation = 1'b1;
+        r.run_cycle        = cycle;
+        r.run_ticks        = unpaused_ticks;
+      end
+    end
+  endfunction
+
+  // A slot that the slave has still not taken stops and restarts from zero
+  function automatic void isolation_ends();
+    foreach (live[key]) begin
+      request_c r;
+      r = live[key];
+      if (r.running && !r.started) begin
+        r.running          = 1'b0;
+        r.run_by_isolation = 1'b0;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -414,8 +476,9 @@ module tb_ni_tgt;
   // Request mesh ejection
 
   request_c    ej_request;
-  flit_t       ej_flits   [$];
+  flit_t       ej_flits      [$];
   int unsigned ej_index;
+  int unsigned ej_hold_until;
   bit          in_packet;
 
   always @(posedge clk) begin
@@ -423,9 +486,11 @@ module tb_ni_tgt;
       req_ej_tvalid <= 1'b0;
       req_ej_tdata  <= '0;
       req_ej_tlast  <= 1'b0;
-      ej_request = null;
-      in_packet  = 1'b0;
+      ej_request    = null;
+      in_packet     = 1'b0;
+      ej_hold_until = 0;
     end else begin
+      if (req_ej_tvalid && !req_ej_tready && ej_index == 0) head_wait_cycles++;
       if (req_ej_tvalid && req_ej_tready) begin
         if (ej_index == 0) begin
           ej_request.iso        = isolated;
@@ -434,6 +499,7 @@ module tb_ni_tgt;
           last_head_take_cycle  = cycle;
           taken++;
           if (!ej_request.iso) begin
+            ej_request.in_table = 1'b1;
             if (ej_request.write) begin
               write_issue_q.push_back(ej_request);
               w_expect_q.push_back(ej_request);
@@ -446,6 +512,12 @@ module tb_ni_tgt;
         if (req_ej_tlast != (ej_index == ej_flits.size() - 1))
           fail("tlast misplaced by the driver");
         ej_index++;
+
+        // Hold the last W beat of a write back when the test asks for it
+        if (ej_last_delay > 0 && ej_request.write && ej_index >= HEAD_FLITS
+            && ej_index == ej_flits.size() - 1) begin
+          ej_hold_until = cycle + ej_last_delay;
+        end
         if (ej_index == ej_flits.size()) ej_request = null;
       end
 
@@ -459,6 +531,8 @@ module tb_ni_tgt;
       if (ej_request != null) begin
         if (req_ej_tvalid && !req_ej_tready) begin
           req_ej_tvalid <= 1'b1;
+        end else if (cycle < ej_hold_until) begin
+          req_ej_tvalid <= 1'b0;
         end else begin
           req_ej_tvalid <= $urandom_range(99, 0) >= ej_gap_percent;
         end
@@ -516,9 +590,11 @@ module tb_ni_tgt;
           check_attr("AR", r, m_arid, m_araddr, m_arlen, m_arsize, m_arburst, m_arlock, m_arcache,
                      m_arprot, m_arqos, m_arregion);
           r.issued      = 1'b1;
+          r.issue_cycle = cycle;
+          mark_started(r);
           e             = new();
           e.request     = r;
-          e.ready_cycle = cycle + $urandom_range(r_delay_max, 0);
+          e.ready_cycle = cycle + $urandom_range(r_delay_max, r_delay_min);
           rd_open.push_back(e);
         end
       end
@@ -531,7 +607,9 @@ module tb_ni_tgt;
           r = write_issue_q.pop_front();
           check_attr("AW", r, m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache,
                      m_awprot, m_awqos, m_awregion);
-          r.issued  = 1'b1;
+          r.issued      = 1'b1;
+          r.issue_cycle = cycle;
+          if (r.w_done) mark_started(r);
           e         = new();
           e.request = r;
           wr_open.push_back(e);
@@ -564,7 +642,7 @@ module tb_ni_tgt;
     while (wr_open.size() > 0 && wr_open[0].request.w_done) begin
       slave_entry_c e;
       e             = wr_open.pop_front();
-      e.ready_cycle = cycle + $urandom_range(b_delay_max, 0);
+      e.ready_cycle = cycle + $urandom_range(b_delay_max, b_delay_min);
       b_open.push_back(e);
     end
   endfunction
@@ -600,7 +678,9 @@ module tb_ni_tgt;
           end
           r.w_count++;
           if (r.w_count == r.beats) begin
-            r.w_done = 1'b1;
+            r.w_done       = 1'b1;
+            r.w_last_cycle = cycle;
+            if (r.issued) mark_started(r);
             void'(w_expect_q.pop_front());
           end
         end
@@ -877,11 +957,14 @@ module tb_ni_tgt;
       ANSWER_SLAVE:    count_slave++;
       ANSWER_TIMEOUT: begin
         count_timeout++;
-        if (unpaused_ticks - r.take_ticks < timeout) begin
+        if (!r.running) begin
           fail($sformatf(
-               "request %0d timed out after %0d ticks, timeout %0d",
+               "request %0d timed out outside isolation before the slave took it", r.number));
+        end else if (unpaused_ticks - r.run_ticks < timeout) begin
+          fail($sformatf(
+               "request %0d timed out %0d ticks after its timer started, timeout %0d",
                r.number,
-               unpaused_ticks - r.take_ticks,
+               unpaused_ticks - r.run_ticks,
                timeout
                ));
         end
@@ -946,10 +1029,12 @@ module tb_ni_tgt;
       tick <= tick_count == 0;
       if (isolate) begin
         if (isolate_pulses == 0) first_cause = isolate_cause;
+        if (!isolated) isolation_begins();
         isolate_pulses++;
         isolated <= 1'b1;
       end
       if (timeout_event) begin
+        if (events_timeout == 0) first_timeout_cycle = cycle;
         events_timeout++;
         last_timeout_cycle = cycle;
       end
@@ -1002,8 +1087,11 @@ module tb_ni_tgt;
     w_ready_percent   = 100;
     rsp_ready_percent = 100;
     r_gap_percent     = 0;
+    r_delay_min       = 0;
     r_delay_max       = 0;
+    b_delay_min       = 0;
     b_delay_max       = 0;
+    ej_last_delay     = 0;
     r_order           = ORDER_RANDOM;
     extreme_ids       = 4;
     mute_reads        = 1'b0;
@@ -1024,20 +1112,22 @@ module tb_ni_tgt;
   endtask
 
   task automatic start(string name);
-    test_name       = name;
-    taken           = 0;
-    answered        = 0;
-    count_slave     = 0;
-    count_timeout   = 0;
-    count_isolated  = 0;
-    events_timeout  = 0;
-    events_late     = 0;
-    events_isolated = 0;
-    events_refusal  = 0;
-    echoes_sent     = 0;
-    isolate_pulses  = 0;
-    first_cause     = ISO_NONE;
-    most_passed     = 0;
+    test_name           = name;
+    taken               = 0;
+    answered            = 0;
+    count_slave         = 0;
+    count_timeout       = 0;
+    count_isolated      = 0;
+    events_timeout      = 0;
+    events_late         = 0;
+    events_isolated     = 0;
+    events_refusal      = 0;
+    echoes_sent         = 0;
+    isolate_pulses      = 0;
+    first_cause         = ISO_NONE;
+    most_passed         = 0;
+    head_wait_cycles    = 0;
+    longest_queue_ticks = 0;
     @(negedge clk);
     w_seen    = 0;
     w_stalled = 1'b0;
@@ -1048,6 +1138,7 @@ module tb_ni_tgt;
   task automatic end_isolation();
     @(posedge clk);
     isolated <= 1'b0;
+    isolation_ends();
   endtask
 
   // Wait until every request has been sent and answered and the slave is quiet
@@ -1092,6 +1183,20 @@ module tb_ni_tgt;
            answered
            ));
     end
+  endtask
+
+  // Wait until the slave has answered every request that took a slot
+  task automatic wait_slave(ref request_c requests[$], input int unsigned limit);
+    int unsigned waited;
+    int unsigned open;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      open = 0;
+      foreach (requests[i]) if (requests[i].in_table && !requests[i].slave_done) open++;
+    end while (open != 0 && waited < limit);
+    if (open != 0) fail($sformatf("%0d requests never answered by the slave", open));
   endtask
 
   task automatic report();
@@ -1300,15 +1405,15 @@ module tb_ni_tgt;
     timeout      = 16'(ticks);
   endtask
 
-  // The bound on a timeout answer in cycles after intake, with nothing else in the way
+  // The bound on a timeout answer in cycles after its timer started, with nothing else in the way
   function automatic int unsigned timeout_bound();
     return (int'(timeout) + 1) * (prescale + 1) + 8;
   endfunction
 
   // A slave that never answers: SLVERR answers at the timeout, late answers dropped
   task automatic test_never_answers();
-    request_c    requests    [$];
-    int unsigned latest_take;
+    request_c    requests     [$];
+    int unsigned latest_start;
     defaults();
     start("slave never answers");
     timeout_setup(6);
@@ -1324,17 +1429,20 @@ module tb_ni_tgt;
     while (requests.size() > TGT_SLOTS) void'(requests.pop_back());
     foreach (requests[i]) send(requests[i]);
     settle(2000);
-    latest_take = 0;
+    latest_start = 0;
     foreach (requests[i]) begin
       if (requests[i].answer != ANSWER_TIMEOUT) begin
         fail($sformatf("request %0d not answered by the timeout", requests[i].number));
       end
-      if (requests[i].take_cycle > latest_take) latest_take = requests[i].take_cycle;
+      if (!requests[i].started) begin
+        fail($sformatf("request %0d never taken by the slave", requests[i].number));
+      end
+      if (requests[i].start_cycle > latest_start) latest_start = requests[i].start_cycle;
     end
-    if (last_timeout_cycle - latest_take > timeout_bound()) begin
+    if (last_timeout_cycle - latest_start > timeout_bound()) begin
       fail($sformatf(
-           "last timeout %0d cycles after the last intake, bound %0d",
-           last_timeout_cycle - latest_take,
+           "last timeout %0d cycles after the last handshake, bound %0d",
+           last_timeout_cycle - latest_start,
            timeout_bound()
            ));
     end
@@ -1375,13 +1483,15 @@ module tb_ni_tgt;
     end_isolation();
     report();
 
-    // Check that the table works again, with the timeout off because reads
-    // waiting for a staging block would time out before issue
-    timeout     = '0;
-    timeouts_on = 1'b0;
+    // Check that the table works again. The timeout stays on, because reads
+    // waiting for a staging block do not count toward it. It covers the
+    // interleaved beats of every staged read on the R channel.
+    timeout = 16'(TGT_READ_BLOCKS * CHUNK_BEATS / (prescale + 1) + 4);
     for (int n = 0; n < 2 * TGT_SLOTS; n++) send(read_of(n % 16 + 1, tile(2, 0), n % 4));
     drain(4000);
-    if (count_slave != 2 * TGT_SLOTS) fail($sformatf("%0d answered by the slave", count_slave));
+    if (count_slave != 2 * TGT_SLOTS || count_timeout != TGT_SLOTS) begin
+      fail($sformatf("%0d answered by the slave, %0d timeouts", count_slave, count_timeout));
+    end
   endtask
 
   // WREADY falls in the middle of a burst: isolation, the rest of the packet dropped
@@ -1505,6 +1615,181 @@ module tb_ni_tgt;
     reset_all();
   endtask
 
+  // A healthy slave with a fixed latency and a full table queued behind it.
+  // Requests wait for staging blocks far longer than the timeout, which only
+  // counts from the handshake, so no request is answered SLVERR.
+  task automatic test_queued_latency();
+    int unsigned latency;
+    int unsigned count;
+    defaults();
+    start("fixed latency behind a full table");
+    timeout_setup(1);
+    latency     = 60;
+    r_delay_min = latency;
+    r_delay_max = latency;
+    b_delay_min = latency;
+    b_delay_max = latency;
+
+    // Allow for the answer register and the prescaler phase, about two ticks
+    timeout     = 16'((latency + 8) / (prescale + 1) + 1);
+    count       = 8 * TGT_SLOTS;
+    for (int n = 0; n < count; n++) begin
+      if (n % 4 == 3) send(write_of(1, tile(n % 3, 1), n % 4));
+      else send(read_of(1, tile(n % 3, 1), n % 4));
+      while (send_q.size() > 2) @(posedge clk);
+    end
+    drain(20000);
+    report();
+    $display(
+        "tb_ni_tgt: %s: longest wait for the slave %0d ticks, timeout %0d, head waited %0d cycles",
+        test_name, longest_queue_ticks, timeout, head_wait_cycles);
+    if (count_slave != count || count_timeout != 0) begin
+      fail($sformatf(
+           "%0d of %0d answered by the slave, %0d timeouts", count_slave, count, count_timeout));
+    end
+    if (isolate_pulses != 0) fail("isolation of a healthy slave");
+    if (head_wait_cycles == 0) fail("the table never filled");
+
+    // Only a table deeper than the staging blocks makes requests wait longer than the timeout
+    if (TGT_SLOTS > TGT_READ_BLOCKS && longest_queue_ticks <= timeout) begin
+      fail($sformatf("longest wait %0d ticks, not above the timeout", longest_queue_ticks));
+    end
+  endtask
+
+  // A write whose last W beat arrives long after its AW: the timer starts at that beat
+  task automatic test_late_w_beat();
+    request_c    r;
+    int unsigned period;
+    defaults();
+    start("last W beat long after AW");
+    timeout_setup(6);
+    period        = prescale + 1;
+    b_delay_min   = 8;
+    b_delay_max   = 8;
+    ej_last_delay = 10 * timeout * period;
+    r             = write_of(4, tile(3, 1), 2);
+    send(r);
+    settle(2000);
+    if (r.answer != ANSWER_SLAVE) fail($sformatf("late-W write answered %0d", r.answer));
+    if (r.w_last_cycle - r.issue_cycle <= timeout * period) begin
+      fail($sformatf("last W beat only %0d cycles after AW", r.w_last_cycle - r.issue_cycle));
+    end
+
+    // Without B the timeout counts from the last W beat
+    mute_writes = 1'b1;
+    r           = write_of(4, tile(3, 1), 2);
+    send(r);
+    settle(2000);
+    if (r.answer != ANSWER_TIMEOUT) begin
+      fail($sformatf("write without B answered %0d", r.answer));
+    end else if (r.answer_cycle - r.w_last_cycle < timeout * period
+                 || r.answer_cycle - r.w_last_cycle > timeout_bound()) begin
+      fail($sformatf(
+           "timeout answer %0d cycles after the last W beat, %0d after AW, bounds %0d to %0d",
+           r.answer_cycle - r.w_last_cycle,
+           r.answer_cycle - r.issue_cycle,
+           timeout * period,
+           timeout_bound()
+           ));
+    end
+    $display("tb_ni_tgt: %s: AW to last W beat %0d cycles, last W beat to timeout answer %0d",
+             test_name, r.w_last_cycle - r.issue_cycle, r.answer_cycle - r.w_last_cycle);
+    if (isolate_pulses != 0) fail("isolation without a trigger");
+    mute_writes   = 1'b0;
+    ej_last_delay = 0;
+    drain(2000);
+    if (events_late != 1) fail($sformatf("%0d late drops", events_late));
+    report();
+  endtask
+
+  // ARREADY held low with a full table queued: isolation by the READY trigger,
+  // then every slot answered by its own timeout, counted from isolation
+  task automatic test_ready_queue();
+    request_c    requests[$];
+    int unsigned extra;
+    int unsigned latest;
+    defaults();
+    start("ARREADY low, table queued");
+    timeout_setup(6);
+    ar_stuck = 1'b1;
+    extra    = 2;
+    for (int n = 0; n < TGT_SLOTS + extra; n++) begin
+      requests.push_back(read_of(2, tile(n % 2, 0), n % 3));
+      send(requests[n]);
+    end
+    settle(4000);
+    if (isolate_pulses != 1 || first_cause != ISO_ARREADY) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+    if (count_timeout != TGT_SLOTS || count_isolated != extra) begin
+      fail($sformatf("%0d timeout and %0d isolated answers", count_timeout, count_isolated));
+    end
+    if (first_timeout_cycle < isolation_cycle) fail("timeout before isolation");
+
+    // Every slot times out one cycle after another once isolation runs its timer
+    latest = timeout_bound() + TGT_SLOTS;
+    if (last_timeout_cycle - isolation_cycle > latest) begin
+      fail($sformatf(
+           "last timeout %0d cycles after isolation, bound %0d",
+           last_timeout_cycle - isolation_cycle,
+           latest
+           ));
+    end
+
+    // The reads still reach the slave once ARREADY rises, and their answers are dropped
+    ar_stuck = 1'b0;
+    wait_slave(requests, 4000);
+    drain(4000);
+    if (events_late != TGT_SLOTS) fail($sformatf("%0d late drops", events_late));
+    end_isolation();
+    report();
+  endtask
+
+  // A slave that takes requests and never answers: timeouts first, then
+  // isolation by the full table once it fills behind the timed-out slot
+  task automatic test_taken_never_answers();
+    request_c    requests    [$];
+    request_c    first;
+    int unsigned extra;
+    int unsigned begin_cycle;
+    defaults();
+    start("requests taken, never answered");
+    timeout_setup(6);
+    mute_reads  = 1'b1;
+    mute_writes = 1'b1;
+    first       = read_of(4, tile(1, 1), 0);
+    requests.push_back(first);
+    send(first);
+    begin_cycle = cycle;
+    while (first.answer == ANSWER_NONE && cycle - begin_cycle < 1000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (first.answer != ANSWER_TIMEOUT) fail("read not answered by the timeout");
+    if (isolate_pulses != 0) fail("isolation with free slots");
+
+    // Fill the table behind the timed-out slot
+    extra = 3;
+    for (int n = 0; n < TGT_SLOTS - 1 + extra; n++) begin
+      requests.push_back(write_of(n % 4 + 1, tile(2, 1), n % 2));
+      send(requests[n+1]);
+    end
+    settle(4000);
+    if (isolate_pulses != 1 || first_cause != ISO_FULL) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+    if (first_timeout_cycle >= isolation_cycle) fail("isolation before the first timeout");
+    if (count_timeout != TGT_SLOTS || count_isolated != extra) begin
+      fail($sformatf("%0d timeout and %0d isolated answers", count_timeout, count_isolated));
+    end
+
+    mute_reads  = 1'b0;
+    mute_writes = 1'b0;
+    wait_slave(requests, 4000);
+    drain(4000);
+    if (events_late != TGT_SLOTS) fail($sformatf("%0d late drops", events_late));
+    end_isolation();
+    report();
+  endtask
+
   // Reset in the middle of traffic, then traffic again
   task automatic test_reset();
     defaults();
@@ -1605,6 +1890,10 @@ module tb_ni_tgt;
       test_ready_stuck(1'b0);
       test_ready_stuck(1'b1);
       test_pause();
+      test_queued_latency();
+      test_late_w_beat();
+      test_ready_queue();
+      test_taken_never_answers();
     end
     test_reset();
     test_round_robin(1'b0);
