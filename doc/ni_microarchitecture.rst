@@ -579,6 +579,9 @@ beats whose strobes and data are zero, as ``WREADY`` allows. Its beats still
 queued behind the one on offer are cleared to zero as well, and the beat on
 offer stays as it is.
 
+Each entry of the W queue also holds the slot of its write, so the handshake
+of a beat with ``WLAST`` names the slot whose last W beat the slave has taken.
+
 Slots
 ~~~~~
 
@@ -608,6 +611,9 @@ Slots
      - The answer has been handed to the packetizer
    * - ``timed_out_q``
      - The slot has timed out
+   * - ``taken_q``, ``w_taken_q``
+     - The slave has taken the AR or AW, and the chunk's last W beat (set at
+       intake for a read). The slot's timer runs once both are set.
    * - ``keep_q``
      - Beats of the answer that carry slave data, the rest ``SLVERR``
    * - ``bresp_q``
@@ -624,8 +630,8 @@ Issue and staging blocks
 
 AR and AW are issued independently, each to the oldest unissued slot of its
 channel by the age matrix, from registers. An AR is issued only with a free
-staging block, which it reserves at the issue. A read that timed out before
-its issue still goes to the slave, without a block. The staging RAM holds
+staging block, which it reserves at the issue. A read that timed out in
+isolation before its issue still goes to the slave, without a block. The staging RAM holds
 ``TGT_READ_BLOCKS`` blocks of 16 beats of data and ``RRESP``.
 
 Answer matching
@@ -637,6 +643,9 @@ given to the oldest issued slot of the channel and extended ID that has not
 received its last beat or B, whether it has been answered or not. An R beat
 is written into the slot's block unless the slot has timed out. A late
 answer to a timed-out slot completes the slot and is counted as a late drop.
+A last R beat and a B can both be late in one cycle, so the late drops pass
+through a backlog counter and leave as one event per cycle. Each timed-out
+slot drops one answer, so the backlog never exceeds ``TGT_SLOTS``.
 
 Packetizer
 ~~~~~~~~~~
@@ -660,13 +669,31 @@ response head is offered three cycles after the slave's last R beat or B
 Timeout and isolation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``bk_ni_tgt_time`` starts each slot's timer at intake and counts ticks while
-the tile is not paused in the response mesh, holding at ``TGT_TIMEOUT``. A
-slot times out when its timer has reached the limit while it waits for the
-slave (not timed out, not done, no answer due or given, no answer this
-cycle), one slot per cycle. At the timeout the beats received so far are
-kept and the answer becomes due. Three stall timers count ticks while AR, AW
-or W is held against a valid transfer.
+A slot's timer runs once the slave has taken its request, which
+``bk_ni_tgt`` records in ``taken_q`` and ``w_taken_q``. The AR and AW
+handshakes are named by the issue registers' slot (``ar_held_q``,
+``aw_held_q``) and the handshake of the last W beat by the slot held in the W
+queue. The started bit of a slot is the AND of the two registered bits, so
+the timer counts from the cycle after the later handshake. A request that
+waits for a slot, a staging block, older requests or a ``READY`` has a timer
+that is not running.
+
+``bk_ni_tgt_time`` keeps one 16-bit tick counter per slot. A counter runs
+while its slot has started or the target is isolated, counts ticks while the
+tile is not paused in the response mesh and holds at ``TGT_TIMEOUT``. A
+counter that does not run is held at zero, so it also restarts from zero a
+slot that isolation counted but whose request the slave had not taken when
+isolation ended. A slot times out when its counter runs and has reached the
+limit while the slot waits for the slave (not timed out, not done, no answer
+due or given, no answer this cycle), one slot per cycle. At the timeout the
+beats received so far are kept and the answer becomes due.
+
+Isolation runs every counter, so a slot whose request the slave has not
+taken counts from the first cycle of isolation and is answered by its own
+timeout. A slot that the slave takes during isolation keeps that count.
+
+Three stall timers count ticks while AR, AW or W is held against a valid
+transfer, and clear when the transfer is taken or withdrawn.
 
 .. list-table::
    :header-rows: 1
@@ -674,15 +701,18 @@ or W is held against a valid transfer.
    * - Cause
      - Trigger
    * - ``ISO_AWREADY``
-     - AW held for ``TGT_TIMEOUT`` ticks, or a write slot timing out before
-       its AW was accepted
+     - AW held for ``TGT_TIMEOUT`` ticks
    * - ``ISO_WREADY``
      - W held for ``TGT_TIMEOUT`` ticks
    * - ``ISO_ARREADY``
-     - AR held for ``TGT_TIMEOUT`` ticks, or a read slot timing out before
-       its AR was accepted
+     - AR held for ``TGT_TIMEOUT`` ticks
    * - ``ISO_FULL``
      - Every slot taken, the oldest slot timed out and a head waiting
+
+A slot can no longer time out before its handshake outside isolation, so a
+timeout never isolates by itself. A slave that takes requests and never
+answers fills the table behind its timed-out slots and isolates with
+``ISO_FULL``.
 
 The first trigger is reported once as ``isolate`` with its cause, and
 ``bk_ni_regs`` holds the state until software writes ``ISOLATION``.
@@ -849,8 +879,11 @@ cycle use registered copies instead of ``$past``, as in the mesh.
      - AR and AW stable, ``RREADY`` high with a read outstanding, an answer
        only after the slave's last beat or B or a timeout, kept beats within
        the block, staging block count, age order, one pick of a due slot, an
-       owner for every R and B, ``RLAST`` and beat count, isolation queue
-       room, no staging read and write of one word in one cycle
+       owner for every R and B, ``RLAST`` and beat count, a timeout outside
+       isolation only of a slot whose request the slave has taken, each
+       handshake once and only for a live slot, late drop backlog bound,
+       isolation queue room, no staging read and write of one word in one
+       cycle
    * - ``bk_ni_tgt_in``
      - W stable, write packet length against its burst, W in AW order, head
        for this tile, packet end after the header of a read, a slot for every
