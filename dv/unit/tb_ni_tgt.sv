@@ -56,8 +56,8 @@ module tb_ni_tgt;
     logic        [       2:0] prot;
     logic        [       3:0] qos;
     logic        [       3:0] region;
-    data_t                    wdata            [$];
-    strb_t                    wstrb            [$];
+    data_t                    wdata        [$];
+    strb_t                    wstrb        [$];
     // Progress seen by the testbench
     bit                       iso;
     int unsigned              take_cycle;
@@ -66,15 +66,12 @@ module tb_ni_tgt;
     bit                       issued;
     bit                       started;
     int unsigned              start_cycle;
-    int unsigned              start_ticks;
     bit                       running;
-    bit                       run_by_isolation;
-    int unsigned              run_cycle;
     int unsigned              run_ticks;
     int unsigned              issue_cycle;
     int unsigned              w_last_cycle;
-    data_t                    rdata            [$];
-    axi_resp_e                rresp            [$];
+    data_t                    rdata        [$];
+    axi_resp_e                rresp        [$];
     int unsigned              w_count;
     bit                       w_zero;
     bit                       w_done;
@@ -340,10 +337,8 @@ module tb_ni_tgt;
   function automatic void mark_started(request_c r);
     r.started     = 1'b1;
     r.start_cycle = cycle;
-    r.start_ticks = unpaused_ticks;
     if (!r.running) begin
       r.running   = 1'b1;
-      r.run_cycle = cycle;
       r.run_ticks = unpaused_ticks;
     end
     if (r.in_table && unpaused_ticks - r.take_ticks > longest_queue_ticks) begin
@@ -358,10 +353,8 @@ module tb_ni_tgt;
       request_c r;
       r = live[key];
       if (r.in_table && !r.running) begin
-        r.running          = 1'b1;
-        r.run_by_isolation = 1'b1;
-        r.run_cycle        = cycle;
-        r.run_ticks        = unpaused_ticks;
+        r.running   = 1'b1;
+        r.run_ticks = unpaused_ticks;
       end
     end
   endfunction
@@ -372,8 +365,7 @@ module tb_ni_tgt;
       request_c r;
       r = live[key];
       if (r.running && !r.started) begin
-        r.running          = 1'b0;
-        r.run_by_isolation = 1'b0;
+        r.running = 1'b0;
       end
     end
   endfunction
@@ -1745,6 +1737,40 @@ module tb_ni_tgt;
     report();
   endtask
 
+  // Isolation ends before the queued slots time out: a slot that the slave
+  // takes afterwards counts its timeout from zero again
+  task automatic test_isolation_ends();
+    request_c    requests    [$];
+    int unsigned begin_cycle;
+    defaults();
+    start("isolation ended before the timeout");
+    timeout_setup(6);
+    ar_stuck    = 1'b1;
+    r_delay_min = 3 * (prescale + 1);
+    r_delay_max = r_delay_min;
+    for (int n = 0; n < 2; n++) begin
+      requests.push_back(read_of(2, tile(3, 0), n));
+      send(requests[n]);
+    end
+    begin_cycle = cycle;
+    while (isolate_pulses == 0 && cycle - begin_cycle < 1000) @(posedge clk);
+    if (isolate_pulses != 1 || first_cause != ISO_ARREADY) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+
+    // Leave isolation two ticks short of the timeout, as ARREADY rises
+    repeat ((timeout - 2) * (prescale + 1)) @(posedge clk);
+    @(negedge clk);
+    ar_stuck = 1'b0;
+    end_isolation();
+    drain(2000);
+    report();
+    if (count_slave != 2 || count_timeout != 0) begin
+      fail($sformatf("%0d answered by the slave, %0d timeouts", count_slave, count_timeout));
+    end
+    if (isolate_pulses != 1) fail($sformatf("%0d isolation pulses", isolate_pulses));
+  endtask
+
   // A slave that takes requests and never answers: timeouts first, then
   // isolation by the full table once it fills behind the timed-out slot
   task automatic test_taken_never_answers();
@@ -1893,6 +1919,7 @@ module tb_ni_tgt;
       test_queued_latency();
       test_late_w_beat();
       test_ready_queue();
+      test_isolation_ends();
       test_taken_never_answers();
     end
     test_reset();
