@@ -373,7 +373,10 @@ slot is free and the oldest slot has timed out. In isolation every further reque
 without a slot and without reaching the slave, while the slots taken before
 are answered by their own timeout and never a second time (in isolation the
 timer of a slot whose request the slave has not taken runs as well, from the
-first cycle of isolation),
+first cycle of isolation, and returns to zero when isolation ends, to
+start again at the handshake; a slot whose request the slave took during
+isolation keeps the count that isolation started, so it can time out less than
+``TGT_TIMEOUT`` ticks after its handshake),
 the rest of a write packet that was being streamed is taken and dropped, and a
 W burst already started toward the slave is completed with beats whose
 ``WSTRB`` is zero, when the slave takes them. Only the beat already offered
@@ -647,6 +650,12 @@ the first rules. Each is fixed in this document and kept as a directed case in
        ever.
      - A timed-out or locally answered read starts at once (section
        Timeouts).
+   * - CE4
+     - A head held in the request mesh's ingress register, out of sight of
+       the interface, was refused after the release of its destination, and
+       its echo could later be taken by a newer transaction of its slot.
+     - The release also waits until the mesh's ``busy`` bit of the tile is
+       low (section Timeouts).
    * - PICK-1
      - With the slot written at the head flit of a completion, a read's
        chunk counted as complete before its data was in the reorder block.
@@ -660,8 +669,8 @@ the first rules. Each is fixed in this document and kept as a directed case in
        (section Boot and retirement).
 
 The writer of the model also had to decide where the rules were silent: a
-target slot's timer runs from intake, so a request whose ``READY`` never comes
-is answered too; the slots taken before isolation are answered by their own
+request whose ``READY`` never comes is answered too, by its timeout in
+isolation; the slots taken before isolation are answered by their own
 timeouts only; a slave answer pairs with the oldest outstanding slot of its ID
 whether or not that slot was already answered; and an initiator timeout owes
 only the chunks that were sent.
