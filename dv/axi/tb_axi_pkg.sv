@@ -141,6 +141,7 @@ package tb_axi_pkg;
     bit          aw_waits_w;
     int          stall_beat;
     int unsigned stall_cycles;
+    int          read_budget;
   } slave_knobs_t;
 
   // Random traffic of one test phase
@@ -284,6 +285,7 @@ package tb_axi_pkg;
     int unsigned            beats_done;
     longint unsigned        ready_cycle;
     longint unsigned        stall_until;
+    longint unsigned        taken_cycle;
     bit                     stalled;
     data_t                  data        [];
     strb_t                  strb        [];
@@ -341,6 +343,7 @@ package tb_axi_pkg;
     int unsigned           slave_max_open_reads   [MAX_TILES];
     int unsigned           slave_zero_strobe_beats[MAX_TILES];
     int unsigned           slave_requests         [MAX_TILES];
+    longint unsigned       slave_worst_answer     [MAX_TILES];
     longint unsigned       last_progress;
     longint unsigned       first_accept_cycle;
     longint unsigned       last_answer_cycle;
@@ -375,7 +378,8 @@ package tb_axi_pkg;
           wready_drop_cycles: 0,
           aw_waits_w: 0,
           stall_beat: -1,
-          stall_cycles: 0
+          stall_cycles: 0,
+          read_budget: -1
       };
       return knobs;
     endfunction

@@ -180,6 +180,7 @@ module tb_axi_slave
       clear_reservations(request);
     end
     request.resp        = request.lock ? (granted ? RESP_EXOKAY : RESP_OKAY) : RESP_OKAY;
+    request.taken_cycle = cycle;
     request.ready_cycle = cycle + answer_delay();
     b_list.push_back(request);
   endfunction
@@ -292,6 +293,7 @@ module tb_axi_slave
             arqos_i,
             arregion_i
         );
+        request.taken_cycle = cycle;
         request.ready_cycle = cycle + answer_delay();
         if (request.lock) begin
           reservation[request.ext_id] = '{
@@ -318,6 +320,9 @@ module tb_axi_slave
         b_taken = 1'b1;
       end
       if (rvalid_o && rready_i) begin
+        if (r_current.beats_done == 0 && env.slave_knobs[TILE].read_budget > 0) begin
+          env.slave_knobs[TILE].read_budget--;
+        end
         r_current.beats_done++;
         r_taken = 1'b1;
         if (r_current.beats_done > r_current.len) begin
@@ -389,6 +394,13 @@ module tb_axi_slave
     end
   endfunction
 
+  // Worst time from the request handshake to the offer of the answer's last beat or B
+  function automatic void note_answer(slave_burst request);
+    if (cycle - request.taken_cycle > env.slave_worst_answer[TILE]) begin
+      env.slave_worst_answer[TILE] = cycle - request.taken_cycle;
+    end
+  endfunction
+
   function automatic void drive_b();
     slave_burst choice[$];
     if (bvalid_o && !b_taken) return;
@@ -407,6 +419,7 @@ module tb_axi_slave
     bvalid_o  = 1'b1;
     bid_o     = ID_W'(b_current.ext_id);
     bresp_o   = b_current.resp;
+    note_answer(b_current);
   endfunction
 
   // R beats: per ID in order, IDs interleaved at random or at the extremes
@@ -427,6 +440,8 @@ module tb_axi_slave
     rlast_o  = 1'($urandom);
     if (knobs.never_read) return;
     foreach (r_list[index]) begin
+      // A read budget of zero lets started bursts finish and starts no new one
+      if (knobs.read_budget == 0 && r_list[index].beats_done == 0) continue;
       if (read_ready(r_list[index])) begin
         choice.push_back(r_list[index]);
         if (r_list[index].beats_done == 0) fresh.push_back(r_list[index]);
@@ -452,6 +467,7 @@ module tb_axi_slave
     rid_o    = ID_W'(pick.ext_id);
     rresp_o  = pick.lock ? RESP_EXOKAY : RESP_OKAY;
     rlast_o  = (pick.beats_done == pick.len);
+    if (rlast_o) note_answer(pick);
   endfunction
 
 endmodule
