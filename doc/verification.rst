@@ -1207,7 +1207,8 @@ Tests
 
 ``dv/axi/tests.txt`` lists the tests, and ``make test`` runs them after the
 mesh tests. Every test runs on 3x3 or 4x4 at ``DATA_W`` 64 and ``FLIT_W`` 72,
-except ``axi_smoke_default``. The findings are those of the review of the
+except ``axi_smoke_default`` and ``axi_ce4_release_ingress``, which needs
+one-flit read requests and runs at ``FLIT_W`` 144. The findings are those of the review of the
 AXI4 network interface in ``design_review.rst``, and the model cases those of
 ``dv/protocol/counterexamples.rst``.
 
@@ -1378,6 +1379,23 @@ AXI4 network interface in ``design_review.rst``, and the model cases those of
        retirement, which is acknowledged
      -
      - RETIRE-1
+   * - ``axi_ce4_release_ingress``
+     - ``RELEASE`` of a harvested destination while the source's ingress
+       holds a head to it without a local credit: the release waits until
+       the head is refused, and a newer read of the slot keeps its own answer
+     -
+     - CE4
+   * - ``axi_release_refused``
+     - A fifth ``RELEASE`` while four wait ends with ``pslverr``, changes no
+       register but ``RELEASE_REFUSALS``, and the four still complete
+     -
+     -
+   * - ``axi_tgt_timer_queue``, ``axi_tgt_timer_epoch``
+     - A slave of fixed latency behind a full target table, without and with
+       an epoch that pauses the response mesh: no target timeout, no
+       isolation
+     -
+     -
 
 Figures
 ~~~~~~~

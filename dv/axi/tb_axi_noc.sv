@@ -2375,6 +2375,448 @@ module tb_axi_noc
     ni_expect(target, NI_REG_REFUSALS, 0, '1, "REFUSALS of the target");
   endtask
 
+  // Request and response mesh ports inside the top, read by hierarchical reference as
+  // observations of the meshes' own ports
+  localparam logic [9:0] REG_RELEASE_REFUSALS = 10'h05C;
+
+  logic            [TILES-1:0] req_inj_body;
+  logic            [TILES-1:0] req_ej_body;
+  int unsigned                 req_inj_heads       [TILES];
+  head_t                       req_inj_head        [TILES];
+  int unsigned                 req_errors          [TILES];
+  int                          intake_watch = -1;
+  longint unsigned             intake_reads        [    $];
+  longint unsigned             intake_worst_wait;
+  int unsigned                 intake_reads_issued;
+  int unsigned                 full_pause_cycles;
+
+  function automatic logic [2:0] mesh_status(bit response, int unsigned tile);
+    return response ? 3'(dut.u_rsp_mesh.tile_status_o[tile]) :
+        3'(dut.u_req_mesh.tile_status_o[tile]);
+  endfunction
+
+  // Bit busy of the request mesh's tile status, unknown where the mesh has no such bit
+  function automatic logic request_busy(int unsigned tile);
+    logic [2:0] status = mesh_status(1'b0, tile);
+    return ($bits(tile_status_t) > 2) ? status[2] : 1'bx;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [2:0] watched_status;
+    if (!rst_n) begin
+      req_inj_body <= '0;
+      req_ej_body  <= '0;
+    end else begin
+      for (int unsigned tile = 0; tile < TILES; tile++) begin
+        if (dut.u_req_mesh.inj_tvalid_i[tile] && dut.u_req_mesh.inj_tready_o[tile]) begin
+          if (!req_inj_body[tile]) begin
+            req_inj_heads[tile]++;
+            req_inj_head[tile] = head_t'(dut.u_req_mesh.inj_tdata_i[tile][HEAD_W-1:0]);
+          end
+          req_inj_body[tile] <= !dut.u_req_mesh.inj_tlast_i[tile];
+        end
+        if (dut.u_req_mesh.err_valid_o[tile] && dut.u_req_mesh.err_ready_i[tile]) begin
+          req_errors[tile]++;
+        end
+        if (dut.u_req_mesh.ej_tvalid_o[tile] && dut.u_req_mesh.ej_tready_i[tile]) begin
+          if (!req_ej_body[tile] && tile == intake_watch && head_tag(
+                  head_t'(dut.u_req_mesh.ej_tdata_o[tile][HEAD_W-1:0])
+              ).kind == KIND_READ) begin
+            intake_reads.push_back(cycle);
+          end
+          req_ej_body[tile] <= !dut.u_req_mesh.ej_tlast_o[tile];
+        end
+      end
+
+      // The target takes reads in arrival order and issues them in that order, so the n-th
+      // AR belongs to the n-th read head that the request mesh ejected
+      if (intake_watch >= 0) begin
+        if (m_arvalid[intake_watch] && m_arready[intake_watch] && intake_reads.size() != 0) begin
+          intake_reads_issued++;
+          if (cycle - intake_reads[0] > intake_worst_wait) begin
+            intake_worst_wait = cycle - intake_reads[0];
+          end
+          void'(intake_reads.pop_front());
+        end
+        watched_status = mesh_status(1'b1, intake_watch);
+        if (watched_status[1] && dut.u_req_mesh.ej_tvalid_o[intake_watch]
+            && !dut.u_req_mesh.ej_tready_i[intake_watch]) begin
+          full_pause_cycles++;
+        end
+      end
+    end
+  end
+
+  // Wait for the next request head that a tile's ingress takes, or give up after a bound
+  task automatic wait_inj_head(input int unsigned tile, input int unsigned heads_before,
+                               input longint unsigned bound, output bit taken);
+    longint unsigned start = cycle;
+    while (req_inj_heads[tile] == heads_before && cycle - start < bound) @(posedge clk);
+    taken = req_inj_heads[tile] != heads_before;
+  endtask
+
+  // CE4: RELEASE while the source's ingress holds a head to the released destination. The
+  // destination is harvested at boot, because a retirement drains the network, which returns
+  // every local input credit, so a head held across that epoch is refused as the ingress
+  // reopens, before the release may be written.
+  task automatic test_ce4_release_ingress();
+    int unsigned            a = 0;
+    int unsigned            target = 1;
+    int unsigned            dead = TILES - 1;
+    int unsigned            filler_tiles        [3] = '{3 * COLS, 3 * COLS + 2, 2 * COLS};
+    int unsigned            live = 3 * COLS + 1;
+    int unsigned            feeders             [2] = '{2, COLS + 1};
+    int unsigned            heads;
+    int unsigned            state_reads = 0;
+    int unsigned            busy_reads = 0;
+    int unsigned            refusals_before;
+    bit                     taken;
+    bit                     held = 1'b0;
+    logic                   busy_before;
+    logic                   busy_after;
+    logic            [31:0] state;
+    axi_txn                 backlog             [$];
+    axi_txn                 fillers             [$];
+    longint unsigned        start;
+    axi_txn                 stale;
+    axi_txn                 fresh;
+    harvest = TILES'(1) << dead;
+    boot();
+    random_knobs(1);
+    env.timeouts_possible               = 1'b1;
+    env.slave_knobs[target].read_budget = 0;
+    env.slave_knobs[live].delay_min     = 300;
+    env.slave_knobs[live].delay_max     = 300;
+
+    $display("fill the table of tile %0d from tiles %0d and %0d", target, feeders[0], feeders[1]);
+    heads = req_inj_heads[a];
+    for (int unsigned count = 0; count < TGT_SLOTS; count++) begin
+      int unsigned source = feeders[count%2];
+      void'(send(source, 1'b0, count % 4, slice_addr(source, target, 64 * count), 0));
+    end
+    while (env.accepted_count[feeders[0]] + env.accepted_count[feeders[1]] < TGT_SLOTS) begin
+      @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+
+    $display("back up reads of tile %0d until its ingress holds one", a);
+    for (int unsigned count = 0; count < NI_SLOTS - 2 && !held; count++) begin
+      heads = req_inj_heads[a];
+      backlog.push_back(send(a, 1'b0, count % 4, slice_addr(a, target, 64 * count), 0, MASK_SLVERR
+                        ));
+      wait_inj_head(a, heads, 200, taken);
+      held = !taken;
+    end
+    if (!held) begin
+      fail($sformatf("%0d reads of tile %0d did not back up its ingress", backlog.size(), a));
+      return;
+    end
+
+    $display("cycle %0d: %0d reads backed up; a read of harvested tile %0d follows", cycle,
+             backlog.size(), dead);
+    stale = send(a, 1'b0, 5, slice_addr(a, dead, 0), 0, MASK_SLVERR);
+    while (!stale.accepted) @(posedge clk);
+    refusals_before = req_errors[a];
+
+    // Let the target answer one read at a time until the ingress takes the stale read's head
+    taken           = 1'b0;
+    for (int unsigned shift = 0; shift < 4 && !taken; shift++) begin
+      heads                               = req_inj_heads[a];
+      env.slave_knobs[target].read_budget = 1;
+      wait_inj_head(a, heads, 2000, taken);
+      taken = taken && req_inj_head[a].dst == env.coord_of(dead);
+    end
+    if (!taken) begin
+      fail("the ingress never took the head of the read to the harvested tile");
+      return;
+    end
+    repeat (100) @(posedge clk);
+    $display("cycle %0d: head to tile %0d held, busy %b, refusals %0d", cycle, dead, request_busy(a
+             ), req_errors[a] - refusals_before);
+    if (req_errors[a] != refusals_before || stale.answered) begin
+      fail("the head to the harvested tile was refused while its input port had no credit");
+    end
+    if (request_busy(a) !== 1'b1) begin
+      fail($sformatf("request mesh busy of tile %0d is %b with a head held", a, request_busy(a)));
+    end
+
+    $display("time out every read of tile %0d, then take their slots with writes that time out", a);
+    shortest_init_timeout(a);
+    foreach (backlog[index]) wait_answer(backlog[index]);
+    wait_answer(stale);
+    env.expect_pair(a, target, MASK_SLVERR);
+    env.expect_pair(a, dead, MASK_SLVERR);
+
+    // The fillers are writes whose W the master holds, so that no filler head is ever offered,
+    // because an offered head would hold the release by itself. The dead list holds the target
+    // and the harvested tile, so the first two fillers fill it and the rest go to a third tile
+    // that it cannot take, and none of them is answered locally.
+    env.w_hold[a] = 1'b1;
+    for (int unsigned count = 0; count <= backlog.size(); count++) begin
+      int unsigned filler_tile = filler_tiles[(count<2)?count : 2];
+      axi_txn filler = make_txn(a, 1'b1, 6 + count % 2, slice_addr(a, filler_tile, 64 * count), 0);
+      filler.expect_mask  = MASK_SLVERR;
+      filler.w_pause_beat = 0;
+      filler.not_before   = cycle;
+      env.issue(filler);
+      fillers.push_back(filler);
+    end
+    wait_register(a, NI_REG_INIT_TIMEOUTS, 2 * backlog.size() + 2, '1, 2000, "INIT_TIMEOUTS");
+    ni_write(a, NI_REG_INIT_TIMEOUT, 0);
+    env.w_hold[a] = 1'b0;
+    foreach (fillers[index]) wait_answer(fillers[index]);
+    env.expect_pair(a, filler_tiles[0], MASK_SLVERR);
+    env.expect_pair(a, filler_tiles[1], MASK_SLVERR);
+    ni_expect(a, NI_REG_INIT_TIMEOUTS, 2 * backlog.size() + 2, '1, "INIT_TIMEOUTS");
+
+    $display("cycle %0d: RELEASE of tile %0d while the head is held", cycle, dead);
+    ni_write(a, NI_REG_RELEASE, env.coord_of(dead));
+    while (state_reads < 40) begin
+      logic [31:0] previous = state;
+      busy_before = request_busy(a);
+      ni_read(a, NI_REG_STATE, state);
+      busy_after = request_busy(a);
+      if (state_reads == 0 || state != previous) begin
+        $display("cycle %0d: STATE 0x%0h, busy %b, request head on offer %b", cycle, state,
+                 busy_after, dut.u_req_mesh.inj_tvalid_i[a]);
+      end
+      state_reads++;
+      if (busy_before === 1'b1 && busy_after === 1'b1) busy_reads++;
+      if (!state[2] && req_errors[a] == refusals_before) begin
+        fail($sformatf(
+             "STATE 0x%0h: the release ended while the ingress held a head to tile %0d", state, dead
+             ));
+        break;
+      end
+      repeat (10) @(posedge clk);
+    end
+    $display("cycle %0d: STATE read %0d times, %0d of them with busy high throughout", cycle,
+             state_reads, busy_reads);
+    if (busy_reads != state_reads) begin
+      fail($sformatf(
+           "busy was high throughout only %0d of %0d STATE reads with the head held",
+           busy_reads,
+           state_reads
+           ));
+    end
+
+    // Issue the new read only now, because a request head on offer holds the release by itself.
+    // It takes the stale read's slot if the release has forgotten what that slot owes.
+    fresh = send(a, 1'b0, 5, slice_addr(a, live, 0), 3, MASK_OKAY);
+    repeat (50) @(posedge clk);
+
+    $display("let the target answer, so that the held head is refused");
+    env.slave_knobs[target].read_budget = -1;
+    wait_register(a, NI_REG_STATE, 0, 32'h4, 4000, "STATE after the refusal");
+    wait_answer(fresh);
+    if (req_errors[a] - refusals_before != 1) begin
+      fail($sformatf("%0d refusals at tile %0d, expected 1", req_errors[a] - refusals_before, a));
+    end
+    ni_expect(a, NI_REG_REFUSALS, 1, '1, "REFUSALS");
+    wait_quiet("the reads behind the released head");
+    start = cycle;
+    foreach (backlog[index]) begin
+      while (!backlog[index].chunks[0].done && cycle - start < 20000) @(posedge clk);
+    end
+    foreach (fillers[index]) begin
+      while (fillers[index].chunks[0].seen && !fillers[index].chunks[0].done
+             && cycle - start < 20000) begin
+        @(posedge clk);
+      end
+    end
+    repeat (100) @(posedge clk);
+    ni_expect(a, NI_REG_LATE_DROPS, backlog.size() + chunks_seen(fillers) + 1, '1, "LATE_DROPS");
+
+    $display("every slot of tile %0d takes a request again", a);
+    ni_write(a, NI_REG_DEAD_CLEAR, 32'h1F);
+    env.expect_pair(a, target, MASK_NONE);
+    env.expect_pair(a, filler_tiles[0], MASK_NONE);
+    env.expect_pair(a, filler_tiles[1], MASK_NONE);
+    for (int unsigned slot = 0; slot < NI_SLOTS; slot++) begin
+      void'(send(a, 1'b0, slot % 4, slice_addr(a, slot % 2 ? target : live, 4096 + 64 * slot), 3));
+    end
+    wait_quiet("one read per slot");
+  endtask
+
+  // Readable registers of an interface window, in offset order
+  task automatic ni_snapshot(input int unsigned tile, output logic [31:0] values[$]);
+    logic [9:0] offsets[$] = '{
+        NI_REG_BUILD,
+        NI_REG_INIT_TIMEOUT,
+        NI_REG_TGT_TIMEOUT,
+        NI_REG_PRESCALE,
+        NI_REG_DEAD,
+        NI_REG_DEAD_CLEAR,
+        NI_REG_RELEASE,
+        NI_REG_ISOLATION,
+        NI_REG_IRQ_STATUS,
+        NI_REG_IRQ_ENABLE,
+        NI_REG_STATE
+    };
+    for (logic [9:0] offset = NI_REG_REQUESTS; offset <= REG_RELEASE_REFUSALS; offset += 4) begin
+      offsets.push_back(offset);
+    end
+    values.delete();
+    foreach (offsets[index]) begin
+      logic [31:0] value;
+      ni_read(tile, offsets[index], value);
+      values.push_back(value);
+    end
+  endtask
+
+  // A fifth RELEASE while four wait ends with pslverr and changes nothing but its counter
+  task automatic test_release_refused();
+    int unsigned a = 0;
+    int unsigned target = 1;
+    int unsigned destinations[5] = '{COLS + 2, COLS + 3, 2 * COLS + 2, 2 * COLS + 3, 3 * COLS + 2};
+    int unsigned refusal_index;
+    longint unsigned start;
+    logic [31:0] earlier_values[$];
+    logic [31:0] later_values[$];
+    logic [31:0] unused;
+    axi_txn blockers[2];
+    harvest = (TILES'(1) << (COLS + 2)) | (TILES'(1) << (TILES - 1));
+    boot();
+    foreach (destinations[index]) begin
+      if (!disabled[destinations[index]]) begin
+        fail($sformatf("tile %0d is not disabled after boot", destinations[index]));
+      end
+    end
+    random_knobs(1);
+
+    $display("stall two writes of tile %0d, so that one stays part way into the request mesh", a);
+    env.zero_strobe_ok[target]                 = 1'b1;
+    env.slave_knobs[target].wready_drop_beat   = 1;
+    env.slave_knobs[target].wready_drop_cycles = 0;
+    blockers[0]                                = send(a, 1'b1, 1, slice_addr(a, target, 0), 15);
+    blockers[1]                                = send(a, 1'b1, 2, slice_addr(a, target, 4096), 15);
+    start                                      = cycle;
+    while (cycle - start < 3000) begin
+      int unsigned steady = 0;
+      while (req_inj_body[a] && !dut.u_req_mesh.inj_tready_o[a] && steady < 200) begin
+        steady++;
+        @(posedge clk);
+      end
+      if (steady == 200) break;
+      @(posedge clk);
+    end
+    if (!req_inj_body[a]) begin
+      fail($sformatf("no packet of tile %0d stayed part way into the request mesh", a));
+      return;
+    end
+
+    $display("cycle %0d: four releases wait", cycle);
+    for (int unsigned index = 0; index < 4; index++) begin
+      apb_access(1'b1, ni_reg(a, NI_REG_RELEASE), env.coord_of(destinations[index]), unused, 0, 1);
+    end
+    ni_expect(a, NI_REG_STATE, 32'h4, 32'h4, "STATE with four releases waiting");
+    ni_snapshot(a, earlier_values);
+
+    $display("a fifth destination is refused");
+    apb_access(1'b1, ni_reg(a, NI_REG_RELEASE), env.coord_of(destinations[4]), unused, 1, 1);
+    ni_snapshot(a, later_values);
+    refusal_index = earlier_values.size() - 1;
+    foreach (earlier_values[index]) begin
+      logic [31:0] expected = earlier_values[index] + (index == refusal_index);
+      if (later_values[index] !== expected) begin
+        fail($sformatf(
+             "register %0d of tile %0d reads 0x%08h after the refused release, expected 0x%08h",
+             index,
+             a,
+             later_values[index],
+             expected
+             ));
+      end
+    end
+    ni_expect(a, REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS");
+
+    $display("a destination that already waits joins its release");
+    apb_access(1'b1, ni_reg(a, NI_REG_RELEASE), env.coord_of(destinations[1]), unused, 0, 1);
+    ni_expect(a, REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS after a repeated release");
+    ni_expect(a, NI_REG_STATE, 32'h4, 32'h4, "STATE after a repeated release");
+
+    $display("let the writes go: the four releases complete");
+    env.slave_knobs[target].wready_drop_beat = -1;
+    wait_answer(blockers[0]);
+    wait_answer(blockers[1]);
+    wait_register(a, NI_REG_STATE, 0, 32'h4, 2000, "STATE after the writes");
+    apb_access(1'b1, ni_reg(a, NI_REG_RELEASE), env.coord_of(destinations[4]), unused, 0, 1);
+    wait_register(a, NI_REG_STATE, 0, 32'h4, 2000, "STATE after the fifth release");
+    ni_expect(a, REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS at the end");
+    ni_write(a, REG_RELEASE_REFUSALS, 32'h1234);
+    ni_expect(a, REG_RELEASE_REFUSALS, 0, '1, "RELEASE_REFUSALS after a write");
+    queue_random(10, TRAFFIC_MIXED, TILES'(1) << a, ~disabled);
+    wait_quiet("traffic after the releases");
+  endtask
+
+  // A target queue longer than its timeout in front of a slave of fixed latency, optionally
+  // across an epoch that pauses the response mesh
+  task automatic test_tgt_timer_queue(bit epoch);
+    int unsigned     target = TILES - 1;
+    int unsigned     retiring = COLS + 2;
+    int unsigned     latency = 200;
+    int unsigned     prescale = 3;
+    int unsigned     ticks = 60;
+    int unsigned     per_source = 12;
+    longint unsigned timeout_cycles = ticks * (prescale + 1);
+    longint unsigned cycles;
+    boot();
+    random_knobs(1);
+    program_timeouts(prescale, 16'hFFFF, ticks);
+    ni_write(target, NI_REG_IRQ_ENABLE, 32'h1F);
+    env.slave_knobs[target].delay_min = latency;
+    env.slave_knobs[target].delay_max = latency;
+    intake_watch                      = target;
+    intake_worst_wait                 = 0;
+    intake_reads_issued               = 0;
+    full_pause_cycles                 = 0;
+
+    $display("every source sends %0d requests to tile %0d at once", per_source, target);
+    for (int unsigned source = 0; source < TILES; source++) begin
+      if (source == target || (epoch && source == retiring)) continue;
+      for (int unsigned round = 0; round < per_source; round++) begin
+        void'(send(
+            source,
+            round % 4 == 3,
+            round % 4,
+            slice_addr(
+                source, target, 256 * round
+            ),
+            $urandom_range(
+                3
+            ),
+            MASK_OKAY
+        ));
+      end
+    end
+    if (epoch) begin
+      repeat (400) @(posedge clk);
+      retire(retiring, cycles);
+    end
+    wait_quiet("requests queued at the target");
+    intake_watch = -1;
+
+    $display(
+        "slave answers within %0d cycles, reads waited up to %0d cycles in the target, timeout %0d cycles",
+        env.slave_worst_answer[target], intake_worst_wait, timeout_cycles);
+    if (env.slave_worst_answer[target] >= timeout_cycles) begin
+      fail("the slave answered later than the target timeout");
+    end
+    if (intake_worst_wait < 2 * timeout_cycles) begin
+      fail("no read waited in the target for twice the timeout");
+    end
+    if (epoch) begin
+      $display("%0d cycles with the response mesh paused and the target's table full",
+               full_pause_cycles);
+      if (full_pause_cycles == 0) fail("the response mesh never paused while the table was full");
+    end
+    ni_expect(target, NI_REG_ISOLATION, 0, 32'hF, "ISOLATION");
+    ni_expect(target, NI_REG_IRQ_STATUS, 0, 32'h6, "IRQ_STATUS");
+    ni_expect(target, NI_REG_ISOLATED_REQS, 0, '1, "ISOLATED_REQS");
+    if (irq[target]) fail("irq_o high at the target");
+    check_no_timeouts = 1'b1;
+  endtask
+
   // Register windows: build, reset values, read-write fields and errors
   task automatic test_ni_registers();
     logic [31:0] build;
@@ -2612,6 +3054,10 @@ module tb_axi_noc
       "pick1_read_tail":         test_pick1_read_tail(40);
       "pick2_late_tag":          test_two_generations(1, 12);
       "retire1_busy_master":     test_retire1_busy_master();
+      "ce4_release_ingress":     test_ce4_release_ingress();
+      "release_refused":         test_release_refused();
+      "tgt_timer_queue":         test_tgt_timer_queue(0);
+      "tgt_timer_epoch":         test_tgt_timer_queue(1);
       "ni_registers":            test_ni_registers();
       "perf_latency":            test_perf_latency();
       "perf_bandwidth_read":     test_perf_bandwidth(0);
