@@ -1515,7 +1515,7 @@ module tb_axi_noc
     $display("the slave answers all %0d reads late", taken);
     env.slave_knobs[stuck].never_read = 1'b0;
     repeat (600) @(posedge clk);
-    ni_expect(stuck, NI_REG_TGT_TIMEOUTS, taken, '1, "TGT_TIMEOUTS");
+    ni_expect(stuck, NI_REG_TGT_TIMEOUTS, TGT_SLOTS, '1, "TGT_TIMEOUTS");
     ni_expect(stuck, NI_REG_LATE_DROPS, taken, '1, "LATE_DROPS");
     ni_write(stuck, NI_REG_ISOLATION, 1);
     ni_expect(stuck, NI_REG_ISOLATION, 0, 32'hF, "ISOLATION after the write");
