@@ -18,6 +18,8 @@ module tb_ni_rob #(
   localparam int unsigned NUM_IDS = 4;
   localparam int LATENCY_LENGTHS[4] = '{0, 3, 15, 40};
   localparam int unsigned NUM_DESTS = 8;
+  localparam int RELEASE_FILL[3] = '{1, 2, 3};
+  localparam int RELEASE_OTHER = 4;
   localparam int unsigned MAX_BEATS = 256;
   localparam int unsigned WATCHDOG = 20000;
   localparam int unsigned MAX_REPORTS = 30;
@@ -36,64 +38,67 @@ module tb_ni_rob #(
   } chunk_state_e;
 
   // DUT ports
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  bvalid;
-  logic                                  bready;
-  logic      [      ID_W-1:0]            bid;
-  logic      [AXI_RESP_W-1:0]            bresp;
-  logic                                  rvalid;
-  logic                                  rready;
-  logic      [      ID_W-1:0]            rid;
-  logic      [    DATA_W-1:0]            rdata;
-  logic      [AXI_RESP_W-1:0]            rresp;
-  logic                                  rlast;
-  logic                                  ej_tvalid;
-  logic                                  ej_tready;
-  logic      [    FLIT_W-1:0]            ej_tdata;
-  logic                                  ej_tlast;
-  logic                                  err_valid;
-  logic                                  err_ready;
-  err_resp_t                             err_data;
-  logic      [  NI_SLOTS-1:0]            slot_free;
-  logic      [  NI_SLOTS-1:0]            slot_busy;
-  logic      [  NI_SLOTS-1:0]            slot_gen;
-  logic      [  NI_SLOTS-1:0]            slot_stop;
-  logic      [  NI_SLOTS-1:0][CHUNK_W:0] slot_done;
-  logic                                  alloc_valid;
-  logic      [    SLOT_W-1:0]            alloc_slot;
-  ni_kind_e                              alloc_kind;
-  logic      [      ID_W-1:0]            alloc_id;
-  coord_t                                alloc_dst;
-  logic      [ AXI_LEN_W-1:0]            alloc_len;
-  logic      [     CHUNK_W:0]            alloc_chunks;
-  logic                                  alloc_lock;
-  logic                                  alloc_local;
-  axi_resp_e                             alloc_local_resp;
-  logic                                  sent_valid;
-  logic      [    SLOT_W-1:0]            sent_slot;
-  logic                                  rsv_valid;
-  logic                                  rsv_ready;
-  logic      [    SLOT_W-1:0]            rsv_slot;
-  logic      [   CHUNK_W-1:0]            rsv_chunk;
-  logic                                  rsv_active;
-  logic      [    SLOT_W-1:0]            rsv_active_slot;
-  logic                                  tick;
-  logic                                  paused;
-  logic      [          15:0]            timeout;
-  logic                                  dead_insert;
-  coord_t                                dead_tile;
-  logic                                  release_pulse;
-  coord_t                                release_tile;
-  logic                                  release_pending;
-  logic                                  req_inj_idle;
-  logic                                  req_paused;
-  logic                                  req_inj_hold;
-  logic                                  response;
-  logic                                  refusal;
-  logic                                  timeout_event;
-  logic                                  late_drop;
-  logic                                  idle;
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    bvalid;
+  logic                                    bready;
+  logic      [        ID_W-1:0]            bid;
+  logic      [  AXI_RESP_W-1:0]            bresp;
+  logic                                    rvalid;
+  logic                                    rready;
+  logic      [        ID_W-1:0]            rid;
+  logic      [      DATA_W-1:0]            rdata;
+  logic      [  AXI_RESP_W-1:0]            rresp;
+  logic                                    rlast;
+  logic                                    ej_tvalid;
+  logic                                    ej_tready;
+  logic      [      FLIT_W-1:0]            ej_tdata;
+  logic                                    ej_tlast;
+  logic                                    err_valid;
+  logic                                    err_ready;
+  err_resp_t                               err_data;
+  logic      [    NI_SLOTS-1:0]            slot_free;
+  logic      [    NI_SLOTS-1:0]            slot_busy;
+  logic      [    NI_SLOTS-1:0]            slot_gen;
+  logic      [    NI_SLOTS-1:0]            slot_stop;
+  logic      [    NI_SLOTS-1:0][CHUNK_W:0] slot_done;
+  logic                                    alloc_valid;
+  logic      [      SLOT_W-1:0]            alloc_slot;
+  ni_kind_e                                alloc_kind;
+  logic      [        ID_W-1:0]            alloc_id;
+  coord_t                                  alloc_dst;
+  logic      [   AXI_LEN_W-1:0]            alloc_len;
+  logic      [       CHUNK_W:0]            alloc_chunks;
+  logic                                    alloc_lock;
+  logic                                    alloc_local;
+  axi_resp_e                               alloc_local_resp;
+  logic                                    sent_valid;
+  logic      [      SLOT_W-1:0]            sent_slot;
+  logic                                    rsv_valid;
+  logic                                    rsv_ready;
+  logic      [      SLOT_W-1:0]            rsv_slot;
+  logic      [     CHUNK_W-1:0]            rsv_chunk;
+  logic                                    rsv_active;
+  logic      [      SLOT_W-1:0]            rsv_active_slot;
+  logic                                    tick;
+  logic                                    paused;
+  logic      [            15:0]            timeout;
+  logic                                    dead_insert;
+  coord_t                                  dead_tile;
+  logic                                    release_pulse;
+  coord_t                                  release_tile;
+  logic                                    release_pending;
+  logic      [DEAD_ENTRIES-1:0]            release_waiting_bits;
+  coord_t    [DEAD_ENTRIES-1:0]            release_waiting_tiles;
+  logic                                    req_inj_idle;
+  logic                                    req_paused;
+  logic                                    req_busy;
+  logic                                    req_inj_hold;
+  logic                                    response;
+  logic                                    refusal;
+  logic                                    timeout_event;
+  logic                                    late_drop;
+  logic                                    idle;
 
   bk_ni_rob #(
     .DATA_W    (DATA_W),
@@ -102,70 +107,73 @@ module tb_ni_rob #(
     .NI_SLOTS  (NI_SLOTS),
     .ROB_BLOCKS(ROB_BLOCKS)
   ) u_rob (
-    .clk_i             (clk),
-    .rst_ni            (rst_n),
-    .s_bvalid_o        (bvalid),
-    .s_bready_i        (bready),
-    .s_bid_o           (bid),
-    .s_bresp_o         (bresp),
-    .s_rvalid_o        (rvalid),
-    .s_rready_i        (rready),
-    .s_rid_o           (rid),
-    .s_rdata_o         (rdata),
-    .s_rresp_o         (rresp),
-    .s_rlast_o         (rlast),
-    .rsp_ej_tvalid_i   (ej_tvalid),
-    .rsp_ej_tready_o   (ej_tready),
-    .rsp_ej_tdata_i    (ej_tdata),
-    .rsp_ej_tlast_i    (ej_tlast),
-    .req_err_valid_i   (err_valid),
-    .req_err_ready_o   (err_ready),
-    .req_err_data_i    (err_data),
-    .slot_free_o       (slot_free),
-    .slot_busy_o       (slot_busy),
-    .slot_gen_o        (slot_gen),
-    .slot_stop_o       (slot_stop),
-    .slot_done_o       (slot_done),
-    .alloc_valid_i     (alloc_valid),
-    .alloc_slot_i      (alloc_slot),
-    .alloc_kind_i      (alloc_kind),
-    .alloc_id_i        (alloc_id),
-    .alloc_dst_i       (alloc_dst),
-    .alloc_len_i       (alloc_len),
-    .alloc_chunks_i    (alloc_chunks),
-    .alloc_lock_i      (alloc_lock),
-    .alloc_local_i     (alloc_local),
-    .alloc_local_resp_i(alloc_local_resp),
-    .sent_valid_i      (sent_valid),
-    .sent_slot_i       (sent_slot),
-    .rsv_valid_i       (rsv_valid),
-    .rsv_ready_o       (rsv_ready),
-    .rsv_slot_i        (rsv_slot),
-    .rsv_chunk_i       (rsv_chunk),
-    .rsv_active_i      (rsv_active),
-    .rsv_active_slot_i (rsv_active_slot),
+    .clk_i                 (clk),
+    .rst_ni                (rst_n),
+    .s_bvalid_o            (bvalid),
+    .s_bready_i            (bready),
+    .s_bid_o               (bid),
+    .s_bresp_o             (bresp),
+    .s_rvalid_o            (rvalid),
+    .s_rready_i            (rready),
+    .s_rid_o               (rid),
+    .s_rdata_o             (rdata),
+    .s_rresp_o             (rresp),
+    .s_rlast_o             (rlast),
+    .rsp_ej_tvalid_i       (ej_tvalid),
+    .rsp_ej_tready_o       (ej_tready),
+    .rsp_ej_tdata_i        (ej_tdata),
+    .rsp_ej_tlast_i        (ej_tlast),
+    .req_err_valid_i       (err_valid),
+    .req_err_ready_o       (err_ready),
+    .req_err_data_i        (err_data),
+    .slot_free_o           (slot_free),
+    .slot_busy_o           (slot_busy),
+    .slot_gen_o            (slot_gen),
+    .slot_stop_o           (slot_stop),
+    .slot_done_o           (slot_done),
+    .alloc_valid_i         (alloc_valid),
+    .alloc_slot_i          (alloc_slot),
+    .alloc_kind_i          (alloc_kind),
+    .alloc_id_i            (alloc_id),
+    .alloc_dst_i           (alloc_dst),
+    .alloc_len_i           (alloc_len),
+    .alloc_chunks_i        (alloc_chunks),
+    .alloc_lock_i          (alloc_lock),
+    .alloc_local_i         (alloc_local),
+    .alloc_local_resp_i    (alloc_local_resp),
+    .sent_valid_i          (sent_valid),
+    .sent_slot_i           (sent_slot),
+    .rsv_valid_i           (rsv_valid),
+    .rsv_ready_o           (rsv_ready),
+    .rsv_slot_i            (rsv_slot),
+    .rsv_chunk_i           (rsv_chunk),
+    .rsv_active_i          (rsv_active),
+    .rsv_active_slot_i     (rsv_active_slot),
     // Every write's W beats are taken by its allocation, as when the master
     // sends W ahead of AW
-    .wdone_i           (alloc_valid && alloc_kind == KIND_WRITE),
-    .wdone_slot_i      (alloc_slot),
-    .req_disabled_i    (1'b0),
-    .drained_o         (),
-    .tick_i            (tick),
-    .paused_i          (paused),
-    .timeout_i         (timeout),
-    .dead_insert_o     (dead_insert),
-    .dead_tile_o       (dead_tile),
-    .release_i         (release_pulse),
-    .release_tile_i    (release_tile),
-    .release_pending_o (release_pending),
-    .req_inj_idle_i    (req_inj_idle),
-    .req_paused_i      (req_paused),
-    .req_inj_hold_o    (req_inj_hold),
-    .response_o        (response),
-    .refusal_o         (refusal),
-    .timeout_o         (timeout_event),
-    .late_drop_o       (late_drop),
-    .idle_o            (idle)
+    .wdone_i               (alloc_valid && alloc_kind == KIND_WRITE),
+    .wdone_slot_i          (alloc_slot),
+    .req_disabled_i        (1'b0),
+    .drained_o             (),
+    .tick_i                (tick),
+    .paused_i              (paused),
+    .timeout_i             (timeout),
+    .dead_insert_o         (dead_insert),
+    .dead_tile_o           (dead_tile),
+    .release_i             (release_pulse),
+    .release_tile_i        (release_tile),
+    .release_pending_o     (release_pending),
+    .release_waiting_o     (release_waiting_bits),
+    .release_waiting_tile_o(release_waiting_tiles),
+    .req_inj_idle_i        (req_inj_idle),
+    .req_paused_i          (req_paused),
+    .req_busy_i            (req_busy),
+    .req_inj_hold_o        (req_inj_hold),
+    .response_o            (response),
+    .refusal_o             (refusal),
+    .timeout_o             (timeout_event),
+    .late_drop_o           (late_drop),
+    .idle_o                (idle)
   );
 
   initial clk = 1'b0;
@@ -231,6 +239,7 @@ module tb_ni_rob #(
   int unsigned stall_percent;
   int unsigned release_permille;
   bit          hold_req_pause;
+  bit          ingress_hold;
   int unsigned delay_min;
   int unsigned delay_max;
   int unsigned fixed_len;
@@ -239,31 +248,31 @@ module tb_ni_rob #(
   bit          keep_stopped;
   bit          random_on;
   int unsigned prescale;
-  dest_mode_e  dest_mode            [NUM_DESTS];
+  dest_mode_e  dest_mode              [NUM_DESTS];
 
   // Reference state
-  Txn          slot_txn             [ NI_SLOTS];
-  bit          gen_m                [ NI_SLOTS];
-  int          owed_m               [ NI_SLOTS] [2];
-  int          owed_dst_m           [ NI_SLOTS] [2];
-  longint      since_progress       [ NI_SLOTS];
-  longint      raw_since            [ NI_SLOTS];
-  bit          paused_since         [ NI_SLOTS];
-  bit          late_reported        [ NI_SLOTS];
-  Txn          read_queue           [  NUM_IDS] [$];
-  Txn          write_queue          [  NUM_IDS] [$];
-  Txn          rsv_queue            [        $];
-  Txn          directed             [        $];
-  Packet       flight               [        $];
-  Packet       echo_pool            [        $];
-  Packet       eject_pool           [        $];
+  Txn          slot_txn               [ NI_SLOTS];
+  bit          gen_m                  [ NI_SLOTS];
+  int          owed_m                 [ NI_SLOTS] [2];
+  int          owed_dst_m             [ NI_SLOTS] [2];
+  longint      since_progress         [ NI_SLOTS];
+  longint      raw_since              [ NI_SLOTS];
+  bit          paused_since           [ NI_SLOTS];
+  bit          late_reported          [ NI_SLOTS];
+  Txn          read_queue             [  NUM_IDS] [$];
+  Txn          write_queue            [  NUM_IDS] [$];
+  Txn          rsv_queue              [        $];
+  Txn          directed               [        $];
+  Packet       flight                 [        $];
+  Packet       echo_pool              [        $];
+  Packet       eject_pool             [        $];
   Packet       ej_packet;
   int          ej_flit;
   Packet       err_packet;
   Txn          r_open;
   int          r_beat;
-  int          expect_dead          [        $];
-  logic        prev_stop            [ NI_SLOTS];
+  int          expect_dead            [        $];
+  logic        prev_stop              [ NI_SLOTS];
   logic        prev_rvalid;
   logic        prev_rready;
   logic        prev_bvalid;
@@ -293,6 +302,7 @@ module tb_ni_rob #(
   int unsigned total_refusals;
   int unsigned total_answers;
   int unsigned total_releases;
+  int unsigned total_refused_releases;
   int unsigned total_beats;
   int unsigned max_latency;
   int unsigned latency_samples;
@@ -304,8 +314,9 @@ module tb_ni_rob #(
   bit          inj_stall;
   int unsigned req_pause_left;
   int unsigned stall_left;
-  int          release_waiting      [        $];
+  int          release_waiting        [        $];
   bit          prev_release_pending;
+  bit          prev_inj_taken;
 
   // Request side and network state of this cycle
 
@@ -723,6 +734,7 @@ module tb_ni_rob #(
     inj_left   = 0;
     release_waiting.delete();
     prev_release_pending = 1'b0;
+    prev_inj_taken       = 1'b0;
     r_open               = null;
     exp_late             = 0;
     got_late             = 0;
@@ -767,6 +779,7 @@ module tb_ni_rob #(
     release_tile     = '0;
     req_inj_idle     = 1'b1;
     req_paused       = 1'b0;
+    req_busy         = 1'b0;
   endfunction
 
   // Compare the slot table with the reference after the last edge
@@ -910,6 +923,33 @@ module tb_ni_rob #(
     sent_slot  = SLOT_W'(sent_txn.slot);
   endfunction
 
+  // Show the ingress busy while it holds a flit taken in the last cycle, a
+  // head still to be refused, or an echo not yet taken
+  function automatic void drive_busy();
+    req_busy = prev_inj_taken || echo_pool.size() > 0 || err_packet != null;
+    foreach (flight[i]) if (flight[i].echo) req_busy = 1'b1;
+  endfunction
+
+  // Let the ingress refuse the heads that it holds
+  function automatic void free_held_heads();
+    foreach (flight[i]) begin
+      if (flight[i].echo && flight[i].ready_cycle == NEVER) flight[i].ready_cycle = cycle + 2;
+    end
+  endfunction
+
+  // Refuse a release as the register window does: four other releases wait
+  function automatic bit release_refused(int dst);
+    if (release_waiting_bits != '1) return 1'b0;
+    for (int i = 0; i < DEAD_ENTRIES; i++) begin
+      if (release_waiting_tiles[i] == dest_coord(dst)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int releases_waiting();
+    return $countones(release_waiting_bits);
+  endfunction
+
   // Offer echoes and ejected flits
   function automatic void drive_network();
     if (err_packet == null && echo_pool.size() > 0) begin
@@ -967,12 +1007,14 @@ module tb_ni_rob #(
 
     // The ingress takes one flit per cycle unless paused or stalled, and
     // refuses a head two cycles after taking it
+    prev_inj_taken = 1'b0;
     if (inj_left > 0 && !req_paused && !inj_stall && stall_left == 0) begin
       if (inj_packet.echo && !inj_packet.refused) begin
         inj_packet.refused     = 1'b1;
-        inj_packet.ready_cycle = cycle + 2;
+        inj_packet.ready_cycle = ingress_hold ? NEVER : cycle + 2;
         flight.push_back(inj_packet);
       end
+      prev_inj_taken = 1'b1;
       inj_left--;
       if (inj_left == 0) inj_packet = null;
     end
@@ -1118,7 +1160,10 @@ module tb_ni_rob #(
       if (random_on && release_request < 0 && $urandom_range(999, 0) < release_permille) begin
         release_request = $urandom_range(NUM_DESTS - 1, 0);
       end
-      if (release_request >= 0) begin
+      if (release_request >= 0 && release_refused(release_request)) begin
+        total_refused_releases++;
+        release_request = -1;
+      end else if (release_request >= 0) begin
         release_pulse = 1'b1;
         release_tile  = dest_coord(release_request);
         release_waiting.push_back(release_request);
@@ -1130,6 +1175,7 @@ module tb_ni_rob #(
       drive_rsv();
       drive_sent();
       drive_network();
+      drive_busy();
       rready = $urandom_range(99, 0) < rready_percent;
       bready = $urandom_range(99, 0) < bready_percent;
       #1;
@@ -1161,6 +1207,7 @@ module tb_ni_rob #(
     stall_percent    = 0;
     release_permille = 0;
     hold_req_pause   = 1'b0;
+    ingress_hold     = 1'b0;
     inj_stall        = 1'b0;
     delay_min        = 4;
     delay_max        = 60;
@@ -1397,8 +1444,9 @@ module tb_ni_rob #(
   // come: first from a head that the mesh has not yet taken, then from one
   // held by a paused ingress
   task automatic phase_release();
-    Txn first;
-    int slot;
+    Txn          first;
+    int          slot;
+    int unsigned count;
     $display("tb_ni_rob: release with a refusal still to come");
     set_defaults();
     rready_percent = 100;
@@ -1445,6 +1493,58 @@ module tb_ni_rob #(
     check(owed_m[slot][!gen_m[slot]] == 0, $sformatf("slot %0d still owes after the refusal", slot
           ));
 
+    // The ingress has taken the head but holds it, as for a local input port
+    // without credit, so only busy shows that its refusal can still come
+    ingress_hold = 1'b1;
+    first        = make_txn(1'b0, 0, 0, 6, 1'b0, RESP_OKAY);
+    directed.push_back(first);
+    wait_timed_out(first, 400);
+    slot = first.slot;
+    wait_answered(first, 400);
+    release_request = 6;
+    wait_cycles(50);
+    settle();
+    check(release_pending && req_busy, "release applied while the ingress holds a head to refuse");
+    check(owed_m[slot][!gen_m[slot]] == 1, $sformatf(
+          "slot %0d owes %0d, expected 1", slot, owed_m[slot][!gen_m[slot]]));
+
+    // A release of a waiting tile joins it, four fill the queue, and a fifth
+    // of another tile would be refused
+    release_request = 6;
+    wait_cycles(2);
+    settle();
+    check(releases_waiting() == 1, $sformatf(
+          "%0d releases wait after a join, expected 1", releases_waiting()));
+    foreach (RELEASE_FILL[i]) begin
+      release_request = RELEASE_FILL[i];
+      wait_cycles(2);
+    end
+    settle();
+    check(release_waiting_bits == '1, $sformatf(
+          "releases waiting %b after four tiles", release_waiting_bits));
+    foreach (RELEASE_FILL[i]) begin
+      check(!release_refused(RELEASE_FILL[i]), $sformatf(
+            "release of waiting tile %0d would be refused", RELEASE_FILL[i]));
+    end
+    check(release_refused(RELEASE_OTHER), "release of a fifth tile would not be refused");
+    count           = total_refused_releases;
+    release_request = 6;
+    wait_cycles(2);
+    release_request = RELEASE_OTHER;
+    wait_cycles(2);
+    settle();
+    check(total_refused_releases == count + 1, "fifth release not refused");
+    check(release_waiting_bits == '1 && release_pending, "queue changed by a join or a refusal");
+
+    // Once the head is refused and its echo taken, all four apply together
+    ingress_hold = 1'b0;
+    free_held_heads();
+    wait_cycles(20);
+    settle();
+    check(!release_pending && release_waiting_bits == '0, "releases still waiting after the echo");
+    check(owed_m[slot][!gen_m[slot]] == 0, $sformatf("slot %0d still owes after the refusal", slot
+          ));
+
     set_timeout(0, 0);
     drain("release");
   endtask
@@ -1473,28 +1573,29 @@ module tb_ni_rob #(
   endtask
 
   initial begin
-    errors           = 0;
-    checks           = 0;
-    cycle            = 0;
-    last_activity    = 0;
-    next_uid         = 0;
-    prescale         = 0;
-    prescale_count   = 0;
-    pause_left       = 0;
-    reset_left       = 0;
-    reset_request    = 1'b0;
-    release_request  = -1;
-    total_late       = 0;
-    total_timeouts   = 0;
-    total_refusals   = 0;
-    total_answers    = 0;
-    total_releases   = 0;
-    total_beats      = 0;
-    max_latency      = 0;
-    latency_samples  = 0;
-    timeout          = '0;
-    prev_rsv_granted = 1'b0;
-    prev_ej_taken    = 1'b0;
+    errors                 = 0;
+    checks                 = 0;
+    cycle                  = 0;
+    last_activity          = 0;
+    next_uid               = 0;
+    prescale               = 0;
+    prescale_count         = 0;
+    pause_left             = 0;
+    reset_left             = 0;
+    reset_request          = 1'b0;
+    release_request        = -1;
+    total_late             = 0;
+    total_timeouts         = 0;
+    total_refusals         = 0;
+    total_answers          = 0;
+    total_releases         = 0;
+    total_refused_releases = 0;
+    total_beats            = 0;
+    max_latency            = 0;
+    latency_samples        = 0;
+    timeout                = '0;
+    prev_rsv_granted       = 1'b0;
+    prev_ej_taken          = 1'b0;
     set_defaults();
     drive_idle();
     clear_reference();
@@ -1552,7 +1653,9 @@ module tb_ni_rob #(
     $display(
         "tb_ni_rob: %0d checks, %0d answers, %0d R beats, %0d timeouts, %0d late, %0d releases",
         checks, total_answers, total_beats, total_timeouts, total_late, total_releases);
-    if (errors == 0 && checks > 1000 && total_timeouts > 0 && total_late > 0 && total_releases > 2)
+    $display("tb_ni_rob: %0d releases refused with four others waiting", total_refused_releases);
+    if (errors == 0 && checks > 1000 && total_timeouts > 0 && total_late > 0 && total_releases > 2
+        && total_refused_releases > 0)
       $display("PASS tb_ni_rob");
     else $error("FAIL tb_ni_rob: %0d errors in %0d checks", errors, checks);
     $finish;
