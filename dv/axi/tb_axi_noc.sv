@@ -2377,8 +2377,6 @@ module tb_axi_noc
 
   // Request and response mesh ports inside the top, read by hierarchical reference as
   // observations of the meshes' own ports
-  localparam logic [9:0] REG_RELEASE_REFUSALS = 10'h05C;
-
   logic            [TILES-1:0] req_inj_body;
   logic            [TILES-1:0] req_ej_body;
   int unsigned                 req_inj_heads       [TILES];
@@ -2653,7 +2651,7 @@ module tb_axi_noc
         NI_REG_IRQ_ENABLE,
         NI_REG_STATE
     };
-    for (logic [9:0] offset = NI_REG_REQUESTS; offset <= REG_RELEASE_REFUSALS; offset += 4) begin
+    for (logic [9:0] offset = NI_REG_REQUESTS; offset <= NI_REG_RELEASE_REFUSALS; offset += 4) begin
       offsets.push_back(offset);
     end
     values.delete();
@@ -2728,11 +2726,11 @@ module tb_axi_noc
              ));
       end
     end
-    ni_expect(a, REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS");
+    ni_expect(a, NI_REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS");
 
     $display("a destination that already waits joins its release");
     apb_access(1'b1, ni_reg(a, NI_REG_RELEASE), env.coord_of(destinations[1]), unused, 0, 1);
-    ni_expect(a, REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS after a repeated release");
+    ni_expect(a, NI_REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS after a repeated release");
     ni_expect(a, NI_REG_STATE, 32'h4, 32'h4, "STATE after a repeated release");
 
     $display("let the writes go: the four releases complete");
@@ -2742,9 +2740,9 @@ module tb_axi_noc
     wait_register(a, NI_REG_STATE, 0, 32'h4, 2000, "STATE after the writes");
     apb_access(1'b1, ni_reg(a, NI_REG_RELEASE), env.coord_of(destinations[4]), unused, 0, 1);
     wait_register(a, NI_REG_STATE, 0, 32'h4, 2000, "STATE after the fifth release");
-    ni_expect(a, REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS at the end");
-    ni_write(a, REG_RELEASE_REFUSALS, 32'h1234);
-    ni_expect(a, REG_RELEASE_REFUSALS, 0, '1, "RELEASE_REFUSALS after a write");
+    ni_expect(a, NI_REG_RELEASE_REFUSALS, 1, '1, "RELEASE_REFUSALS at the end");
+    ni_write(a, NI_REG_RELEASE_REFUSALS, 32'h1234);
+    ni_expect(a, NI_REG_RELEASE_REFUSALS, 0, '1, "RELEASE_REFUSALS after a write");
     queue_random(10, TRAFFIC_MIXED, TILES'(1) << a, ~disabled);
     wait_quiet("traffic after the releases");
   endtask
