@@ -2819,7 +2819,7 @@ module tb_axi_noc
   task automatic test_ni_registers();
     logic [31:0] build;
     logic [31:0] rdata;
-    logic [ 9:0] bad_offsets[6] = '{10'h02C, 10'h030, 10'h03C, 10'h05C, 10'h100, 10'h3FC};
+    logic [ 9:0] bad_offsets[6] = '{10'h02C, 10'h030, 10'h03C, 10'h060, 10'h100, 10'h3FC};
     boot();
     build = {
       1'b0, 4'(ID_W), 5'(TGT_READ_BLOCKS), 4'(W_BLOCKS), 6'(TGT_SLOTS), 6'(ROB_BLOCKS), 6'(NI_SLOTS)
@@ -2835,7 +2835,9 @@ module tb_axi_noc
       ni_expect(tile, NI_REG_IRQ_ENABLE, 0, 32'h1F, "IRQ_ENABLE");
       ni_expect(tile, NI_REG_STATE, 3, 32'h3, "STATE");
       ni_expect(tile, NI_REG_RELEASE, 0, '1, "RELEASE");
-      for (logic [9:0] offset = NI_REG_REQUESTS; offset <= NI_REG_ISOLATED_REQS; offset += 4) begin
+      for (
+          logic [9:0] offset = NI_REG_REQUESTS; offset <= NI_REG_RELEASE_REFUSALS; offset += 4
+      ) begin
         ni_expect(tile, offset, 0, '1, "a counter");
       end
     end
