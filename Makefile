@@ -37,14 +37,14 @@ include tools/tools.mk
 
 all: ci
 
-# The checks that every change must pass. Lint, synthesis lint and the tests
-# run side by side. Coverage and the proofs follow, each using every core, and
+# The checks that every change must pass. Lint, synthesis lint, the tests and
+# the proofs run side by side, so that the longest lint and the longest proofs
+# start at once and overlap the tests. Coverage follows with every core, and
 # the mutants come last, because their time limits come from runs of their
-# tests.
+# tests on an otherwise idle machine.
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) lint elab test
+	@$(MAKE) --no-print-directory -j$(JOBS) lint-verilator-axi_default test formal lint elab
 	@$(MAKE) --no-print-directory coverage
-	@$(MAKE) --no-print-directory formal
 	@$(MAKE) --no-print-directory mutants
 
 lint: lint-format lint-verilator lint-slang
