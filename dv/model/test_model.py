@@ -815,3 +815,58 @@ def test_region_tables_reject_bad_patterns(tmp_path):
     ):
         result = run_gen_tables(tmp_path, "--cols", "5", "--rows", "5", *options)
         assert result.returncode == 2 and message in result.stderr, result.stderr
+
+
+def read_sets(folder, cols, rows):
+    """{fault set: (flags, disabled set)} of a sets.hex."""
+    digits = (cols * rows + 3) // 4
+    found = {}
+    with open(os.path.join(folder, "sets.hex"), encoding="ascii") as handle:
+        for line in handle:
+            word = line.strip()
+            assert len(word) == 1 + 2 * digits, word
+            faults, disabled = int(word[1:1 + digits], 16), int(word[1 + digits:], 16)
+            found[faults] = (int(word[0], 16), disabled)
+    with open(os.path.join(folder, "summary.hex"), encoding="ascii") as handle:
+        assert [int(line, 16) for line in handle] == [cols, rows, len(found)]
+    return found
+
+
+def tile_mask(*tiles):
+    return sum(1 << tile for tile in tiles)
+
+
+def test_disabled_sets_by_hand(tmp_path):
+    # Columns 1 and 4 of 6x4: column 0 is sacrificed at boot and column 5 at the retirement
+    out = tmp_path / "6x4"
+    result = subprocess.run(
+        [sys.executable, os.path.join(HERE, "gen_disabled_sets.py"), "--cols", "6", "--rows", "4",
+         "--harvest", "1,13,19,4,16", "--retire", "22", "--out", str(out)],
+        capture_output=True, text=True, check=False)
+    print(result.stdout)
+    assert result.returncode == 0, result.stderr
+    sets = read_sets(str(out), 6, 4)
+    boot = tile_mask(0, 6, 12, 18, 1, 7, 13, 19, 4, 10, 16)
+    assert sets[tile_mask(1, 13, 19, 4, 16)] == (1, boot)
+    assert sets[boot | tile_mask(22)] == (1, boot | tile_mask(22, 5, 11, 17, 23))
+
+    # The retirement of the AXI retire_load test disables tile 9 by the formation rules alone
+    out = tmp_path / "4x4"
+    result = subprocess.run(
+        [sys.executable, os.path.join(HERE, "gen_disabled_sets.py"), "--cols", "4", "--rows", "4",
+         "--harvest", "5", "--retire", "13", "--out", str(out)],
+        capture_output=True, text=True, check=False)
+    assert result.returncode == 0, result.stderr
+    sets = read_sets(str(out), 4, 4)
+    assert sets[tile_mask(5)] == (0, tile_mask(5))
+    assert sets[tile_mask(5, 13)] == (0, tile_mask(5, 9, 13))
+    assert sets[0] == (0, 0)
+    assert all(tile_mask(tile) in sets for tile in range(16))
+
+
+def test_disabled_sets_reject_bad_tiles(tmp_path):
+    for options, message in ((("--harvest", "16"), "outside the 4x4 mesh"), (("--retire", "a"), "cannot read tile")):
+        result = subprocess.run(
+            [sys.executable, os.path.join(HERE, "gen_disabled_sets.py"), "--cols", "4", "--rows", "4",
+             "--out", str(tmp_path), *options], capture_output=True, text=True, check=False)
+        assert result.returncode == 2 and message in result.stderr, result.stderr
