@@ -18,7 +18,9 @@ SIM = os.path.join(ROOT, "tools", "sim.sh")
 MODEL = os.path.join(ROOT, "dv", "model", "gen_tables.py")
 REGION_MODEL = os.path.join(ROOT, "dv", "model", "gen_region_tables.py")
 WINDOW_MODEL = os.path.join(ROOT, "dv", "model", "gen_window_tables.py")
+SETS_MODEL = os.path.join(ROOT, "dv", "model", "gen_disabled_sets.py")
 REGION_TOPS = ("tb_region",)
+SETS_TOPS = ("tb_axi_noc",)
 RTL_LIST = "rtl/bk_noc.f"
 DEFAULT_FILES = ["dv/tb/tb_noc.f"]
 DEFAULT_TOP = "tb_noc"
@@ -64,6 +66,18 @@ class Test:
         """(cols, rows, history) of the epoch tables, None for a test without retirements."""
         history = self.history or self.scenario
         return self.size + (history,) if history else None
+
+    @property
+    def sets_key(self):
+        """(cols, rows, options) of the disabled-set tables, None for a test that reads none."""
+        if self.top not in SETS_TOPS:
+            return None
+        options = ()
+        for name in ("HARVEST", "RETIRE"):
+            for plusarg in self.plusargs:
+                if plusarg.startswith(f"+{name}="):
+                    options += (f"--{name.lower()}", plusarg.partition("=")[2])
+        return self.size + (options,)
 
     @property
     def needs_regions(self):
@@ -126,17 +140,21 @@ def parse_list(path):
 
 def generate_tables(keys, build, script=MODEL, folder="tables", product="legal.hex", jobs=1,
                     option="--pattern"):
-    """Run a model generator once per mesh size and fault pattern (or other option value);
-    return the path of its product for each (cols, rows) or (cols, rows, value) key."""
+    """Run a model generator once per mesh size and fault pattern (or other option value, or a
+    tuple of option words); return the path of its product for each (cols, rows) or
+    (cols, rows, value) key."""
 
     def generate(key):
         cols, rows = key[:2]
         pattern = key[2] if len(key) > 2 else None
-        label = f"{cols}x{rows}" + (f"-{pattern}" if pattern else "")
+        if isinstance(pattern, tuple):
+            words, suffix = list(pattern), "".join(f"-{word.lstrip('-')}" for word in pattern)
+        else:
+            words, suffix = ([option, pattern], f"-{pattern}") if pattern else ([], "")
+        label = f"{cols}x{rows}{suffix}"
         out = os.path.join(build, folder, label)
         command = [sys.executable, script, "--cols", str(cols), "--rows", str(rows), "--out", out]
-        if pattern:
-            command += [option, pattern]
+        command += words
         try:
             result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=600)
         except (OSError, subprocess.TimeoutExpired) as error:
@@ -160,7 +178,7 @@ def generate_tables(keys, build, script=MODEL, folder="tables", product="legal.h
     return tables
 
 
-def command_of(test, build_dir, table, regions=None, windows=None, epochs=None):
+def command_of(test, build_dir, table, regions=None, windows=None, epochs=None, sets=None):
     command = [SIM, "--build", build_dir, "--top", test.top, "--seed", str(test.seed)]
     if test.random_init:
         command += ["--random-init", "bk_noc"]
@@ -178,10 +196,12 @@ def command_of(test, build_dir, table, regions=None, windows=None, epochs=None):
         command.append(f"+WINDOWS={os.path.dirname(windows)}")
     if epochs:
         command.append(f"+EPOCHS={os.path.dirname(epochs)}")
+    if sets:
+        command.append(f"+SETS={os.path.dirname(sets)}")
     return command
 
 
-def run_test(test, build, table, regions, windows, epochs, default_timeout):
+def run_test(test, build, table, regions, windows, epochs, sets, default_timeout):
     """Run one test; return (outcome, reason, seconds, log path).
 
     The outcome is "pass", "fail" for a test that ran and failed, or "broken" for a missing
@@ -191,7 +211,7 @@ def run_test(test, build, table, regions, windows, epochs, default_timeout):
     build_dir = os.path.join(build, test.name)
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "sim.log")
-    command = command_of(test, build_dir, table, regions, windows, epochs)
+    command = command_of(test, build_dir, table, regions, windows, epochs, sets)
     timeout = test.timeout or default_timeout
     started = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -278,6 +298,8 @@ def main(argv=None):
                               WINDOW_MODEL, "windows", "summary.hex", args.jobs)
     epochs = generate_tables({test.epochs_key for test in tests if test.epochs_key}, build, MODEL,
                              "epochs", "epochs.txt", args.jobs, "--epochs")
+    sets = generate_tables({test.sets_key for test in tests if test.sets_key}, build, SETS_MODEL,
+                           "sets", "sets.hex", args.jobs)
 
     results = {}
     done = [0]
@@ -286,7 +308,8 @@ def main(argv=None):
     def job(test):
         outcome = run_test(test, build, tables.get(test.table_key), regions.get(test.size),
                            windows.get(test.size) if test.scenario else None,
-                           epochs.get(test.epochs_key) if test.epochs_key else None, args.timeout)
+                           epochs.get(test.epochs_key) if test.epochs_key else None,
+                           sets.get(test.sets_key) if test.sets_key else None, args.timeout)
         # Drop the compiled simulation, because a full run would otherwise fill tens of GB
         if not args.keep_cache:
             shutil.rmtree(os.path.join(build, test.name, "cache"), ignore_errors=True)
