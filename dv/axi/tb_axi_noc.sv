@@ -695,13 +695,61 @@ module tb_axi_noc
     end
   endtask
 
-  // Formation rules: two faulty neighbours, or one beside and one two hops across
+  // Disabled sets of the reference model, by fault set
+  localparam int unsigned SET_DIGITS = (TILES + 3) / 4;
+  localparam int unsigned SET_W = 4 * (2 * SET_DIGITS + 1);
+  localparam int unsigned SET_CAPACITY = (TILES + 2) * (TILES + 1) + 64;
+  localparam logic [3:0] SET_CUT = 4'h1;
+
+  logic [SET_W-1:0] set_words     [SET_CAPACITY];
+  logic [     31:0] set_summary   [           3];
+  logic [TILES-1:0] model_disabled[logic          [TILES-1:0]];
+  logic [      3:0] model_flags   [logic          [TILES-1:0]];
+
+  // Load the model's sets, and fail without them
+  task automatic load_sets();
+    string folder;
+    if (!$value$plusargs("SETS=%s", folder)) begin
+      fail("no disabled-set tables of the reference model (+SETS)");
+      return;
+    end
+    foreach (set_summary[index]) set_summary[index] = '1;
+    $readmemh({folder, "/summary.hex"}, set_summary);
+    if (set_summary[0] != COLS || set_summary[1] != ROWS || set_summary[2] == 0
+        || set_summary[2] > SET_CAPACITY) begin
+      fail($sformatf(
+           "%s/summary.hex reads %0d x %0d with %0d sets, expected %0d x %0d and 1 to %0d sets",
+           folder,
+           set_summary[0],
+           set_summary[1],
+           set_summary[2],
+           COLS,
+           ROWS,
+           SET_CAPACITY
+           ));
+      return;
+    end
+    foreach (set_words[index]) set_words[index] = 'x;
+    $readmemh({folder, "/sets.hex"}, set_words, 0, set_summary[2] - 1);
+    for (int unsigned index = 0; index < set_summary[2]; index++) begin
+      logic [TILES-1:0] faults = set_words[index][4*SET_DIGITS+:TILES];
+      if ($isunknown(set_words[index])) begin
+        fail($sformatf("%s/sets.hex has no entry %0d", folder, index));
+        return;
+      end
+      model_disabled[faults] = set_words[index][TILES-1:0];
+      model_flags[faults]    = set_words[index][8*SET_DIGITS+:4];
+    end
+    $display("%0d disabled sets of the reference model from %s", set_summary[2], folder);
+  endtask
+
+  // Cross-check: two faulty neighbours, or one beside and one two hops across
   function automatic bit faulty_at(logic [TILES-1:0] faulty, int x, int y);
     if (x < 0 || y < 0 || x >= int'(COLS) || y >= int'(ROWS)) return 1'b0;
     return faulty[y*COLS+x];
   endfunction
 
-  function automatic logic [TILES-1:0] formation(logic [TILES-1:0] faulty);
+  function automatic logic [TILES-1:0] two_rules(logic [TILES-1:0] faulty);
     bit changed;
     do begin
       changed = 1'b0;
@@ -726,12 +774,52 @@ module tb_axi_noc
     return faulty;
   endfunction
 
-  // Compare the ENABLED bit of every router of both meshes with the expected set
+  // Disabled set that the model forms from a fault set, a retirement being the previous set plus it
+  function automatic logic [TILES-1:0] formation(logic [TILES-1:0] faulty);
+    logic [TILES-1:0] rules = two_rules(faulty);
+    logic [TILES-1:0] found;
+    if (!model_disabled.exists(faulty)) begin
+      fail($sformatf("the reference model's tables hold no formation of faults 0x%0h", faulty));
+      return rules;
+    end
+    found = model_disabled[faulty];
+
+    // The partition and join rules only add tiles, so where neither acts the sets are equal
+    if ((rules & ~found) != '0 || (model_flags[faulty] == '0 && rules != found)) begin
+      fail($sformatf(
+           "faults 0x%0h: the model disables 0x%0h (flags %0h), the two formation rules 0x%0h",
+           faulty,
+           found,
+           model_flags[faulty],
+           rules
+           ));
+    end
+    return found;
+  endfunction
+
+  function automatic logic [3:0] formation_flags(logic [TILES-1:0] faulty);
+    return model_flags.exists(faulty) ? model_flags[faulty] : 4'h0;
+  endfunction
+
+  // Compare the disabled state of every tile in both meshes, by tile_status_o and by APB
   task automatic check_disabled(string when);
     logic        [31:0] status;
     int unsigned        mismatches = 0;
     for (int unsigned mesh = 0; mesh < 2; mesh++) begin
       for (int unsigned tile = 0; tile < TILES; tile++) begin
+        tile_status_t tile_status = mesh ? dut.u_rsp_mesh.tile_status_o[tile]
+                                         : dut.u_req_mesh.tile_status_o[tile];
+        if (tile_status.disabled !== disabled[tile]) begin
+          fail($sformatf(
+               "%s: %s mesh tile_status_o[%0d].disabled %0b, expected %0b",
+               when,
+               mesh ? "response" : "request",
+               tile,
+               tile_status.disabled,
+               disabled[tile]
+               ));
+          mismatches++;
+        end
         apb_access(1'b0, mesh_router(mesh, tile, REG_STATUS), '0, status);
         if (status[0] == disabled[tile]) begin
           fail($sformatf(
@@ -763,6 +851,8 @@ module tb_axi_noc
     start_reset(reset_cycles);
     ack_expected = retire_req;
     disabled     = formation(harvest | retire_req);
+    $display("faults 0x%0h at boot, the model disables 0x%0h (flags %0h)", harvest | retire_req,
+             disabled, formation_flags(harvest | retire_req));
     expect_disabled();
     release_reset();
     wait_boot();
@@ -2568,7 +2658,8 @@ module tb_axi_noc
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("STALL=%d", stall_limit));
     void'($value$plusargs("TXNS=%d", transactions));
-    env               = new(COLS, ROWS, DATA_W, ADDR_W, ID_W, TILE_SHIFT);
+    env = new(COLS, ROWS, DATA_W, ADDR_W, ID_W, TILE_SHIFT);
+    load_sets();
     rst_n             = 1'b1;
     harvest           = '0;
     retire_req        = '0;
