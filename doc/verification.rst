@@ -1193,9 +1193,11 @@ request with the attributes of the section Chunks, the master's W data and
 strobes at the slave, the ordering rule and the chunk pacing at the slave,
 read data against a reference memory, and the response codes of each case,
 widened while a retirement or a timeout is under way. The top also checks
-reset and boot behavior, ``retire_ack_o``, the ``ENABLED`` bits of both
-meshes after every retirement against the formation rules, and at the end of
-every test the counters and ``STATE`` of every interface.
+reset and boot behavior, ``retire_ack_o``, the disabled state of every tile
+in both meshes (``tile_status_o`` and the ``ENABLED`` bit of its router
+window) after boot and after every retirement against the reference model's
+disabled sets, and at the end of every test the counters and ``STATE`` of
+every interface.
 
 A test fails when requests wait and no answer reaches any master for 20,000
 cycles (``+STALL``), after 3,000,000 cycles (``+WATCHDOG``), and when a
@@ -1207,7 +1209,7 @@ Tests
 
 ``dv/axi/tests.txt`` lists the tests, and ``make test`` runs them after the
 mesh tests. Every test runs on 3x3 or 4x4 at ``DATA_W`` 64 and ``FLIT_W`` 72,
-except ``axi_smoke_default``. The findings are those of the review of the
+except ``axi_smoke_default`` and ``axi_fault_cut`` (6x4). The findings are those of the review of the
 AXI4 network interface in ``design_review.rst``, and the model cases those of
 ``dv/protocol/counterexamples.rst``.
 
@@ -1275,6 +1277,12 @@ AXI4 network interface in ``design_review.rst``, and the model cases those of
    * - ``axi_retire_load``
      - Random traffic across a retirement that also disables a neighbor
        (tile 5 harvested, tile 13 retired, tile 9 disabled with it)
+     -
+     -
+   * - ``axi_fault_cut``
+     - 6x4: a harvest whose column cuts the mesh at boot, then a retirement
+       under all-to-all traffic that completes a second cutting column, so
+       the partition rule sacrifices a column each time
      -
      -
    * - ``axi_reset_mid_traffic``
@@ -1458,10 +1466,11 @@ counted to the first cycle of the following valid, an initiator timeout
 answer must reach the master within 24 cycles of the latest time-out the
 specification allows, a late slave answer counts once per B or R burst, a
 refused destination refuses every chunk, and ``ISOLATED_REQS`` counts one per
-single-chunk request. Its expected disabled set applies only the two
-formation rules, so the fault patterns of the tests avoid the partition and
-join rules, and a retirement that cuts the mesh or joins a region is not
-tested at the top. Except ``axi_smoke_default``, every test runs at
+single-chunk request. Its expected disabled sets come from the reference
+model's formation, partition and join rules. ``axi_fault_cut`` reaches the
+partition rule at boot and at a retirement, while no test of the top reaches
+the join rule, whose patterns need a larger mesh. Except
+``axi_smoke_default`` and ``axi_fault_cut``, every test runs at
 ``DATA_W`` 64 and ``FLIT_W`` 72, so the 256-bit data path and the macro
 build of the write-data buffer are reached only by that smoke test, the unit
 tests at the default width and ``ram_sizes``.

@@ -1638,6 +1638,53 @@ module tb_axi_noc
     wait_quiet("traffic across the retirement");
   endtask
 
+  // Partition rule reached by the boot harvest and again by a retirement under traffic
+  task automatic test_fault_cut(int unsigned per_master);
+    logic            [TILES-1:0] retiring;
+    logic            [TILES-1:0] enabled;
+    logic            [TILES-1:0] joined;
+    int unsigned                 tile;
+    longint unsigned             cycles;
+    traffic_t                    traffic = TRAFFIC_MIXED;
+    harvest  = tile_plusarg("HARVEST", '0);
+    retiring = tile_plusarg("RETIRE", '0);
+    if ($countones(retiring) != 1) begin
+      fail($sformatf("fault_cut needs exactly one tile in +RETIRE, got 0x%0h", retiring));
+      return;
+    end
+    tile = first_tile(retiring);
+
+    // Check that the pattern reaches the partition rule twice
+    boot();
+    if (!(formation_flags(harvest) & SET_CUT)) begin
+      fail($sformatf("harvest 0x%0h reaches no partition rule at boot", harvest));
+    end
+    joined = formation(disabled | retiring) & ~disabled;
+    if (!(formation_flags(disabled | retiring) & SET_CUT)) begin
+      fail($sformatf("retiring tile %0d reaches no partition rule", tile));
+    end
+    if (disabled[tile]) fail($sformatf("retiring tile %0d is disabled at boot", tile));
+    enabled = ~disabled;
+    $display("%0d enabled tiles, retiring tile %0d disables 0x%0h", $countones(enabled), tile,
+             joined);
+
+    // Run all-to-all traffic between enabled tiles across the retirement
+    program_timeouts(15, 1024, 512);
+    random_knobs();
+    traffic.gap_max = 12;
+    queue_random(per_master, traffic, enabled, enabled);
+    repeat (1500) @(posedge clk);
+    if (env.waiting() == 0) fail("no request waits when the retirement starts");
+    retire(tile, cycles);
+
+    // Send to and from the newly disabled tiles, and on between the rest
+    enabled = ~disabled;
+    queue_random(per_master / 2, traffic, enabled, enabled);
+    queue_random(6, traffic, enabled, joined);
+    queue_random(6, traffic, joined, '1);
+    wait_quiet("traffic across the retirement and toward the disabled tiles");
+  endtask
+
   // Reset while traffic runs, with requests and an APB access in the first cycle after it
   logic [TILES-1:0] first_cycle_offers;
 
@@ -2686,6 +2733,7 @@ module tb_axi_noc
       "isolation_wready":        test_isolation_wready();
       "isolation_full":          test_isolation_full();
       "retire_load":             test_retire_load(transactions ? transactions : 120);
+      "fault_cut":               test_fault_cut(transactions ? transactions : 60);
       "reset_mid_traffic":       test_reset_mid_traffic(transactions ? transactions : 40);
       "n1_local_order":          test_n1_local_order();
       "n2_w_after_read":         test_n2_w_after_read(24);
