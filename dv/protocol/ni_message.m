@@ -14,6 +14,12 @@
 -- in one step while initiator timeouts are on, and reads of one chunk and no
 -- undecoded addresses while target timeouts are on. Software clears, the end
 -- of isolation and a tile's disable are taken at the step that sees them.
+--
+-- With INGRESS 0 a chunk enters a mesh that may refuse it at any time. With
+-- INGRESS 1 or 2 it first waits in the request mesh's ingress register stage
+-- at the source tile, which the interface cannot see into, and the stage
+-- forwards or refuses its oldest request against the disabled state of that
+-- moment. BUSY makes the release wait for an empty stage.
 
 -- Defaults are the initiator configuration
 const
@@ -28,6 +34,8 @@ const
   FAULTS: true;
   UNDECODED: true;
   WITNESS: false;
+  INGRESS: 0;
+  BUSY: true;
 
 type
   SlotIndex: 0..SLOTS-1;
@@ -42,10 +50,12 @@ type
   TxnCount: 0..MAX_TXN;
   QueueIndex: 0..TGT_SLOTS-1;
   QueueCount: 0..TGT_SLOTS;
+  IngressIndex: 0..1;
+  IngressCount: 0..2;
   AxiId: scalarset(2);
   Tile: scalarset(2);
   Kind: enum {READ, WRITE};
-  Place: enum {TO_TARGET, TO_INITIATOR, ECHO};
+  Place: enum {AT_INGRESS, TO_TARGET, TO_INITIATOR, ECHO};
   Slave: enum {ANSWERS, NEVER_ANSWERS, READY_LOW};
 
   Message: record
@@ -54,6 +64,12 @@ type
     kind: Kind;
     id: AxiId;
     txn: TxnId;
+  end;
+
+  Tag: record
+    slot: SlotIndex;
+    chunk: Chunk;
+    gen: Gen;
   end;
 
   Slot: record
@@ -117,6 +133,8 @@ var
   slots: array [SlotIndex] of Slot;
   blocks: array [BlockIndex] of Block;
   net: array [SlotIndex] of array [Chunk] of array [Gen] of Message;
+  ingress: array [IngressIndex] of Tag;
+  ingress_count: IngressCount;
   targets: array [Tile] of Target;
   dead: array [Tile] of boolean;
   issued: TxnCount;
@@ -248,6 +266,12 @@ end;
 function in_flight(s: SlotIndex; c: Chunk; g: Gen): boolean;
 begin
   return !isundefined(net[s][c][g].place);
+end;
+
+function toward_initiator(s: SlotIndex; c: Chunk; g: Gen): boolean;
+begin
+  return in_flight(s, c, g)
+         & (net[s][c][g].place = TO_INITIATOR | net[s][c][g].place = ECHO);
 end;
 
 procedure post(s: SlotIndex; c: Chunk; g: Gen; place: Place; tile: Tile;
@@ -400,7 +424,8 @@ begin
   for s: SlotIndex do
     for c: Chunk do
       for g: Gen do
-        if in_flight(s, c, g) & net[s][c][g].tile = t then
+        if in_flight(s, c, g) & net[s][c][g].tile = t
+           & net[s][c][g].place != AT_INGRESS then
           return false;
         endif;
       endfor;
@@ -436,6 +461,8 @@ begin
     blocks[b].used := false;
   endfor;
   undefine net;
+  undefine ingress;
+  ingress_count := 0;
   undefine targets;
   for t: Tile do
     targets[t].count := 0;
@@ -539,7 +566,13 @@ var
   place: Place;
 begin
   c := slots[s].sent;
-  if refuse then
+  if INGRESS > 0 then
+    place := AT_INGRESS;
+    ingress[ingress_count].slot := s;
+    ingress[ingress_count].chunk := c;
+    ingress[ingress_count].gen := slots[s].gen;
+    ingress_count := ingress_count + 1;
+  elsif refuse then
     targets[slots[s].dest].disabled := true;
     place := ECHO;
   else
@@ -555,6 +588,9 @@ function may_send(s: SlotPick; refuse: boolean): boolean;
 begin
   if s = SLOTS then
     return false;
+  endif;
+  if INGRESS > 0 then
+    return !refuse & ingress_count < INGRESS;
   endif;
   if refuse then
     return INIT_TIMEOUT & FAULTS;
@@ -590,12 +626,38 @@ endruleset;
 
 ruleset s: SlotIndex; c: Chunk; g: Gen do
   rule "refuse request to a disabled tile"
-    INIT_TIMEOUT & FAULTS & in_flight(s, c, g)
+    INGRESS = 0 & INIT_TIMEOUT & FAULTS & in_flight(s, c, g)
     & net[s][c][g].place = TO_TARGET
   ==>
   begin
     targets[net[s][c][g].tile].disabled := true;
     net[s][c][g].place := ECHO;
+  endrule;
+endruleset;
+
+-- The ingress stage decides on its oldest request. A tile that is not yet
+-- disabled may retire just then, which loses no case
+ruleset refuse: boolean do
+  rule "ingress forwards or refuses"
+    INGRESS > 0 & ingress_count > 0
+    & (refuse
+       | !targets[net[ingress[0].slot][ingress[0].chunk][ingress[0].gen].tile]
+            .disabled)
+    & (!refuse | INIT_TIMEOUT & FAULTS)
+  ==>
+  var
+    head: Tag;
+  begin
+    head := ingress[0];
+    if refuse then
+      targets[net[head.slot][head.chunk][head.gen].tile].disabled := true;
+      net[head.slot][head.chunk][head.gen].place := ECHO;
+    else
+      net[head.slot][head.chunk][head.gen].place := TO_TARGET;
+    endif;
+    ingress[0] := ingress[1];
+    undefine ingress[1];
+    ingress_count := ingress_count - 1;
   endrule;
 endruleset;
 
@@ -674,18 +736,29 @@ endruleset;
 
 -- Target timeout and slave
 
+-- A slot's timer runs once the slave has taken its request, and in
+-- isolation also for a request the slave has not taken
 ruleset t: Tile; j: QueueIndex do
   rule "target timeout"
     TGT_TIMEOUT & j < targets[t].count & !targets[t].queue[j].answered
+    & (targets[t].queue[j].issued | targets[t].isolated)
   ==>
   begin
     answer(t, j);
     targets[t].queue[j].answered := true;
+  endrule;
+endruleset;
 
-    -- An unissued slot timing out means READY was held low
-    if !targets[t].queue[j].issued then
-      targets[t].isolated := true;
-    endif;
+-- A request that the slave never takes holds READY low against it
+ruleset t: Tile do
+  rule "target isolates on READY held low"
+    TGT_TIMEOUT & !targets[t].isolated
+    & exists j: QueueIndex do
+        j < targets[t].count & !targets[t].queue[j].issued
+      endexists
+  ==>
+  begin
+    targets[t].isolated := true;
   endrule;
 endruleset;
 
@@ -732,6 +805,7 @@ endruleset;
 ruleset t: Tile do
   rule "release destination"
     INIT_TIMEOUT & FAULTS & drained(t) & owes_to(t)
+    & (!BUSY | ingress_count = 0)
   ==>
   begin
     targets[t].disabled := true;
@@ -750,7 +824,7 @@ endruleset;
 
 ruleset s: SlotIndex; c: Chunk; g: Gen do
   rule "completion reaches initiator"
-    in_flight(s, c, g) & net[s][c][g].place != TO_TARGET
+    toward_initiator(s, c, g)
   ==>
   var
     msg: Message;
@@ -812,8 +886,7 @@ ruleset s: SlotIndex do
 
     -- Forget what a late completion no longer needs
     for c: Chunk do
-      if in_flight(s, c, g) & (!TGT_TABLE | net[s][c][g].place != TO_TARGET)
-      then
+      if !TGT_TABLE & in_flight(s, c, g) | toward_initiator(s, c, g) then
         undefine net[s][c][g].kind;
         undefine net[s][c][g].id;
         undefine net[s][c][g].txn;
