@@ -18,25 +18,53 @@ sys.dont_write_bytecode = True
 from draw import read_table  # noqa: E402
 from run import apply  # noqa: E402
 
-# Parameters of the proof build
-PARAMS = {"COLS": 3, "ROWS": 3, "FLIT_W": 64, "FIFO_DEPTH": 4}
+# Parameters of the proof build by unit: a 3x3 mesh, and the interface at its narrowest data
+# and flit widths with its fewest slots and blocks
+PARAMS = {
+    "mesh": {"COLS": 3, "ROWS": 3, "FLIT_W": 64, "FIFO_DEPTH": 4},
+    "bk_ni_req": {"COLS": 2, "ROWS": 2, "DATA_W": 32, "FLIT_W": 64, "ADDR_W": 32, "ID_W": 1,
+                  "TILE_SHIFT": 24, "NI_SLOTS": 4, "W_BLOCKS": 2},
+    "bk_ni_req_wr": {"DATA_W": 32, "FLIT_W": 64, "NI_SLOTS": 4, "W_BLOCKS": 2},
+    "bk_ni_rob": {"DATA_W": 32, "FLIT_W": 64, "ID_W": 1, "NI_SLOTS": 4, "ROB_BLOCKS": 2},
+}
 TIMEOUT_S = 900
+
+# Engines by unit. The interface miters assert every register and memory word equal, so
+# induction of depth 2 closes them. PDR had not closed them after several minutes.
+ENGINES = {"mesh": ("abc pdr", None), "ni": ("smtbmc", 2)}
 
 
 class Invariant:
-    """The changed register equals the original one unless the guard register holds a value."""
+    """The changed register equals the original one except where the condition holds.
 
-    def __init__(self, register, guard, value):
+    The condition is SystemVerilog over registers of the original copy, each written as
+    {name}. Registers that the condition names are kept in the build even if nothing reads
+    them, because the RTL assertions that read them are left out of the proof.
+    """
+
+    def __init__(self, register, condition):
         self.register = register
-        self.guard = guard
-        self.value = value
+        self.condition = condition
+
+    def names(self):
+        return [self.register] + re.findall(r"\{(\w+)\}", self.condition)
 
 
-# The invariant that each equivalence argument uses. The map step counter is read only in the
-# map phase, and every phase change clears it, so the two copies differ only before the first
-# phase change, while the root is still in its boot phase.
+# The invariant that each equivalence argument uses, by row. A row without one must keep every
+# register equal.
+#
+# M25: the map step counter is read only in the map phase, and every phase change clears it,
+# so the two copies differ only before the first phase change, in the boot phase.
+# M51: a write packet that is stopped before its head is shown is discarded in that cycle, so
+# the stop register only differs while no packet is held or the held one is already shown,
+# where nothing reads it.
+# M59: the B stability assertion reads the last B ID only after a cycle with B valid and not
+# ready, and that cycle also loads the ID, so the reset value differs only while the
+# assertion does not read it.
 INVARIANTS = {
-    "M25": Invariant("step_q", "phase_q", "PHASE_BOOT"),
+    "M25": Invariant("step_q", "{phase_q} == PHASE_BOOT"),
+    "M51": Invariant("out_stop_q", "!{out_valid_q} || {out_shown_q}"),
+    "M59": Invariant("past_bid_q", "!{past_b_q}"),
 }
 
 
@@ -54,7 +82,18 @@ def module_of(path):
 def sources(folder):
     files = sorted(folder.glob("*.sv"))
     packages = [path for path in files if path.name.endswith("_pkg.sv")]
-    return packages + [path for path in files if path not in packages]
+
+    # Put each package after the packages it imports
+    ordered = []
+    while packages:
+        names = {path.stem for path in packages}
+        ready = [path for path in packages
+                 if not names & (set(re.findall(r"\b(\w+_pkg)::", path.read_text())) - {path.stem})]
+        if not ready:
+            raise SystemExit(f"equiv: packages import each other in {folder}")
+        ordered += ready
+        packages = [path for path in packages if path not in ready]
+    return ordered + [path for path in files if path not in ordered]
 
 
 def strip(source, target):
@@ -64,31 +103,61 @@ def strip(source, target):
                    check=True, stdout=subprocess.DEVNULL)
 
 
-def interface(folder, top, work):
+def params_of(row, top):
+    if top in PARAMS:
+        return PARAMS[top]
+    if row["unit"].startswith("ni_"):
+        raise SystemExit(f"equiv: no proof parameters for {top}")
+    return PARAMS["mesh"]
+
+
+def keep_command(invariant):
+    """Yosys command that keeps the registers an invariant names"""
+    if invariant is None:
+        return ""
+    return "setattr -set keep 1 " + " ".join(f"w:{name}" for name in invariant.names()) + "; "
+
+
+def interface(folder, top, params, invariant, work):
     """Ports and register names of the flattened original module"""
-    params = " ".join(f"-G {key}={value}" for key, value in PARAMS.items())
+    options = " ".join(f"-G {key}={value}" for key, value in params.items())
     files = " ".join(str(path) for path in sources(folder))
     json_path = work / "gold.json"
-    script = (f"read_slang --top {top} {params} {files}; prep -top {top}; flatten; "
-              f"opt_clean; write_json {json_path}")
+    script = (f"read_slang --top {top} {options} {files}; {keep_command(invariant)}prep -top {top}; "
+              f"flatten; opt_clean; write_json {json_path}")
     done = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
     if done.returncode != 0:
         raise SystemExit(f"equiv: yosys could not read {top}:\n{done.stderr[-2000:]}")
     module = json.loads(json_path.read_text())["modules"][top]
     ports = [(name, port["direction"], len(port["bits"])) for name, port in module["ports"].items()]
 
-    # Name every register by the net on its output
+    # Name every register by the net on its output, and note those without a reset
     flop_bits = set()
+    plain_bits = set()
     for cell in module["cells"].values():
         if cell["type"] in ("$dff", "$adff", "$dffe", "$adffe", "$sdff", "$sdffe", "$aldff", "$dffsr"):
-            flop_bits.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
+            bits = [bit for bit in cell["connections"]["Q"] if isinstance(bit, int)]
+            flop_bits.update(bits)
+            if cell["type"] in ("$dff", "$dffe"):
+                plain_bits.update(bits)
     registers = []
+    plain = []
     for name, net in module["netnames"].items():
         if net.get("hide_name") or name.startswith("$"):
             continue
         if net["bits"] and all(isinstance(bit, int) and bit in flop_bits for bit in net["bits"]):
             registers.append(name)
-    return ports, sorted(registers)
+            if all(bit in plain_bits for bit in net["bits"]):
+                plain.append(name)
+
+    # Name every memory word, which has no reset
+    words = []
+    for cell in module["cells"].values():
+        if cell["type"].startswith("$mem"):
+            memory = cell["parameters"]["MEMID"].lstrip("\\")
+            offset = int(cell["parameters"]["OFFSET"], 2)
+            words += [f"{memory}[{offset + index}]" for index in range(int(cell["parameters"]["SIZE"], 2))]
+    return ports, sorted(registers), sorted(plain) + words
 
 
 def reference(instance, name):
@@ -97,7 +166,7 @@ def reference(instance, name):
     return ".".join([instance] + parts)
 
 
-def miter(top, ports, registers, invariant):
+def miter(top, params, ports, registers, unreset, invariant):
     lines = [
         "// Miter of an original module and its mutant",
         "",
@@ -114,10 +183,10 @@ def miter(top, ports, registers, invariant):
         lines.append(f"  logic [{width - 1}:0] gate_{name};")
     for instance in ("gold", "gate"):
         module = top if instance == "gold" else f"{top}_mutant"
-        params = ", ".join(f".{key}({value})" for key, value in PARAMS.items())
+        overrides = ", ".join(f".{key}({value})" for key, value in params.items())
         connections = [f".{name}({name})" for name, _ in inputs]
         connections += [f".{name}({instance}_{name})" for name, _ in outputs]
-        lines.append(f"  {module} #({params}) {instance} ({', '.join(connections)});")
+        lines.append(f"  {module} #({overrides}) {instance} ({', '.join(connections)});")
     lines += [
         "",
         "  // Start both copies from reset, which may come again at any time",
@@ -125,8 +194,16 @@ def miter(top, ports, registers, invariant):
         "",
         "  always_ff @(posedge clk_i) started_q <= 1'b1;",
         "",
+        "  // Power both copies up alike where reset leaves the contents, in registers and memory",
+        "  // words without reset",
         "  always_comb begin",
-        "    if (!started_q) assume (!rst_ni);",
+        "    if (!started_q) begin",
+        "      assume (!rst_ni);",
+    ]
+    for name in unreset:
+        lines.append(f"      assume ({reference('gold', name)} == {reference('gate', name)});")
+    lines += [
+        "    end",
         "  end",
         "",
         "  always_comb begin",
@@ -134,21 +211,25 @@ def miter(top, ports, registers, invariant):
     ]
     for name, _ in outputs:
         lines.append(f"    a_out_{name} : assert (gold_{name} == gate_{name});")
-    guard = next(name for name in registers if name.split(".")[-1] == invariant.guard)
+    by_leaf = {name.split(".")[-1]: name for name in registers}
+    condition = None
+    if invariant is not None:
+        condition = re.sub(r"\{(\w+)\}", lambda match: reference("gold", by_leaf[match.group(1)]),
+                           invariant.condition)
     for index, name in enumerate(registers):
-        if name.split(".")[-1] == invariant.register:
-            lines.append(f"    a_invariant : assert ({reference('gold', guard)} == {invariant.value} "
+        if invariant is not None and name.split(".")[-1] == invariant.register:
+            lines.append(f"    a_invariant : assert (({condition}) "
                          f"|| {reference('gold', name)} == {reference('gate', name)});")
         else:
             lines.append(f"    a_reg_{index} : assert ({reference('gold', name)} == {reference('gate', name)});")
+    for index, name in enumerate(name for name in unreset if name not in registers):
+        lines.append(f"    a_word_{index} : assert ({reference('gold', name)} == {reference('gate', name)});")
     lines += ["    end", "  end", "", "endmodule", ""]
     return "\n".join(lines)
 
 
 def prove(row, build):
     invariant = INVARIANTS.get(row["id"])
-    if invariant is None:
-        raise SystemExit(f"equiv: no invariant for {row['id']}")
     work = build / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -169,25 +250,34 @@ def prove(row, build):
     strip(gold_src, work / "gold")
     strip(gate_src, work / "gate")
 
-    ports, registers = interface(work / "gold", top, work)
+    params = params_of(row, top)
+    ports, registers, unreset = interface(work / "gold", top, params, invariant, work)
     names = [name.split(".")[-1] for name in registers]
-    for needed in (invariant.register, invariant.guard):
-        if needed not in names:
-            raise SystemExit(f"equiv: {top} has no register {needed}")
-    log(f"{row['id']}: {top}, {len(ports)} ports, {len(registers)} registers, "
-        f"{invariant.register} equal unless {invariant.guard} is {invariant.value}")
+    if invariant is None:
+        log(f"{row['id']}: {top}, {len(ports)} ports, {len(registers)} registers, "
+            f"{len(unreset)} without reset, all equal")
+    else:
+        for needed in invariant.names():
+            if names.count(needed) != 1:
+                raise SystemExit(f"equiv: {top} has {names.count(needed)} registers named {needed}")
+        log(f"{row['id']}: {top}, {len(ports)} ports, {len(registers)} registers, "
+            f"{len(unreset)} without reset, {invariant.register} equal unless {invariant.condition}")
 
     # Read the mutant's file alone on top of the original design
-    (work / "fv_equiv.sv").write_text(miter(top, ports, registers, invariant))
+    (work / "fv_equiv.sv").write_text(miter(top, params, ports, registers, unreset, invariant))
     gold_files = [path.name for path in sources(work / "gold")]
     mutant = work / f"{target.stem}_mutant.sv"
     shutil.copy(work / "gate" / target.name, mutant)
     files = [f"gold/{name}" for name in gold_files] + [mutant.name, "fv_equiv.sv"]
+    engine, depth = ENGINES["ni" if row["unit"].startswith("ni_") else "mesh"]
     sby = [
-        "[options]", "mode prove", f"timeout {TIMEOUT_S}", "",
-        "[engines]", "abc pdr", "",
+        "[options]", "mode prove", f"timeout {TIMEOUT_S}",
+    ] + ([f"depth {depth}"] if depth else []) + [
+        "",
+        "[engines]", engine, "",
         "[script]",
-        "read_slang --top fv_equiv " + " ".join(Path(name).name for name in files),
+        "read_slang --relax-enum-conversions --top fv_equiv " + " ".join(Path(name).name for name in files),
+    ] + ([keep_command(invariant).rstrip("; ")] if invariant else []) + [
         "prep -top fv_equiv", "async2sync", "",
         "[files]",
     ] + [str(work / name) for name in files]
