@@ -30,8 +30,9 @@ PARAMS = {
 TIMEOUT_S = 900
 
 # Engines by unit. The interface miters assert every register and memory word equal, so
-# induction of depth 2 closes them. PDR had not closed them after several minutes.
-ENGINES = {"mesh": ("abc pdr", None), "ni": ("smtbmc", 2)}
+# induction of depth 1 closes them. Use Boolector there, because Yices and PDR did not finish
+# the request unit's proofs within the time limit.
+ENGINES = {"mesh": ("abc pdr", None), "ni": ("smtbmc boolector", 1)}
 
 
 class Invariant:
