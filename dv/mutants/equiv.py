@@ -151,10 +151,11 @@ def interface(folder, top, params, invariant, work):
             if all(bit in plain_bits for bit in net["bits"]):
                 plain.append(name)
 
-    # Name every memory word, which has no reset
+    # Name every word of a written memory, which has no reset. A ROM that synthesis made from a
+    # case statement keeps its initial contents
     words = []
     for cell in module["cells"].values():
-        if cell["type"].startswith("$mem"):
+        if cell["type"].startswith("$mem") and int(cell["parameters"]["WR_PORTS"], 2) > 0:
             memory = cell["parameters"]["MEMID"].lstrip("\\")
             offset = int(cell["parameters"]["OFFSET"], 2)
             words += [f"{memory}[{offset + index}]" for index in range(int(cell["parameters"]["SIZE"], 2))]
