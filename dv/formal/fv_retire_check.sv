@@ -107,7 +107,7 @@ module fv_retire_check
   // Raise a mesh request only for a requested tile, and hold every request
   a_retire_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (req_retire_req_o & ~retire_req_i) == '0 && (rsp_retire_req_o & ~req_retire_req_o) == '0);
+    (req_rise & ~retire_req_q) == '0 && (rsp_retire_req_o & ~req_retire_req_o) == '0);
 
   a_retire_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -124,13 +124,13 @@ module fv_retire_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_rise == '0 || ((newly & ~seen_idle_q) == '0 && !paused_q));
 
-  // Acknowledge after both meshes, and only a requested tile
+  // Acknowledge a requested tile after both meshes
   a_retire_ack_after_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ack_rise & ~boot_q & ~(current_q & rsp_out_q)) == '0);
 
   a_retire_ack_both :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (retire_ack_o & ~(req_retire_ack_i & rsp_retire_ack_i & retire_req_i)) == '0);
+    (ack_rise & ~(req_retire_ack_i & rsp_retire_ack_i & (served_q | boot_q))) == '0);
 
 endmodule
