@@ -1,5 +1,8 @@
 -F ../../rtl/bk_ram_models.f
 -F ../../rtl/bk_axi_noc.f
+-F ../formal/fv_bind_rob.f
+-F ../formal/fv_bind_tgt.f
+-F ../formal/fv_bind_retire.f
 tb_axi_pkg.sv
 tb_axi_master.sv
 tb_axi_slave.sv

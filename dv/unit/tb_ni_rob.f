@@ -5,4 +5,5 @@
 ../../rtl/bk_ni_rob_rd.sv
 ../../rtl/bk_ni_rob_timeout.sv
 ../../rtl/bk_ni_rob.sv
+-F ../formal/fv_bind_rob.f
 tb_ni_rob.sv

@@ -5,4 +5,5 @@
 ../../rtl/bk_ni_tgt_time.sv
 ../../rtl/bk_ni_tgt_pack.sv
 ../../rtl/bk_ni_tgt.sv
+-F ../formal/fv_bind_tgt.f
 tb_ni_tgt.sv

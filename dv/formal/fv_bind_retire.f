@@ -1,0 +1,2 @@
+fv_retire_check.sv
+fv_bind_retire.sv

@@ -1,0 +1,2 @@
+fv_rob_check.sv
+fv_bind_rob.sv

@@ -1,0 +1,2 @@
+fv_tgt_check.sv
+fv_bind_tgt.sv
