@@ -11,26 +11,32 @@ module fv_rob_check
   localparam int unsigned TICKET_W = INDEX_W + 1,
   localparam int unsigned IDS      = 1 << ID_W
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     s_bvalid_o,
-  input  logic                     s_bready_i,
-  input  logic     [     ID_W-1:0] s_bid_o,
-  input  logic                     s_rvalid_o,
-  input  logic                     s_rready_i,
-  input  logic     [     ID_W-1:0] s_rid_o,
-  input  logic                     s_rlast_o,
-  input  logic                     alloc_valid_i,
-  input  logic     [   SLOT_W-1:0] alloc_slot_i,
-  input  ni_kind_e                 alloc_kind_i,
-  input  logic     [     ID_W-1:0] alloc_id_i,
-  input  logic     [AXI_LEN_W-1:0] alloc_len_i,
-  input  logic     [ NI_SLOTS-1:0] slot_busy_o,
-  output logic     [ NI_SLOTS-1:0] live_o,
-  output logic     [AXI_LEN_W-1:0] r_beat_o,
-  output logic     [  INDEX_W-1:0] r_slot_o,
-  output logic                     r_burst_o,
-  output logic     [  INDEX_W-1:0] b_slot_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic                                s_bvalid_o,
+  input  logic                                s_bready_i,
+  input  logic     [     ID_W-1:0]            s_bid_o,
+  input  logic                                s_rvalid_o,
+  input  logic                                s_rready_i,
+  input  logic     [     ID_W-1:0]            s_rid_o,
+  input  logic                                s_rlast_o,
+  input  logic                                alloc_valid_i,
+  input  logic     [   SLOT_W-1:0]            alloc_slot_i,
+  input  ni_kind_e                            alloc_kind_i,
+  input  logic     [     ID_W-1:0]            alloc_id_i,
+  input  logic     [AXI_LEN_W-1:0]            alloc_len_i,
+  input  logic     [ NI_SLOTS-1:0]            slot_busy_o,
+  input  logic     [ NI_SLOTS-1:0]            slot_stop_o,
+  input  logic     [ NI_SLOTS-1:0][CHUNK_W:0] slot_done_o,
+  input  logic     [    CHUNK_W:0]            alloc_chunks_i,
+  input  logic                                alloc_local_i,
+  input  logic                                wdone_i,
+  input  logic     [   SLOT_W-1:0]            wdone_slot_i,
+  output logic     [ NI_SLOTS-1:0]            live_o,
+  output logic     [AXI_LEN_W-1:0]            r_beat_o,
+  output logic     [  INDEX_W-1:0]            r_slot_o,
+  output logic                                r_burst_o,
+  output logic     [  INDEX_W-1:0]            b_slot_o
 );
 
   logic     [ NI_SLOTS-1:0]                live_q;
@@ -38,6 +44,10 @@ module fv_rob_check
   logic     [ NI_SLOTS-1:0][     ID_W-1:0] id_q;
   logic     [ NI_SLOTS-1:0][AXI_LEN_W-1:0] len_q;
   logic     [ NI_SLOTS-1:0][ TICKET_W-1:0] ticket_q;
+  logic     [ NI_SLOTS-1:0][    CHUNK_W:0] chunks_q;
+  logic     [ NI_SLOTS-1:0]                local_q;
+  logic     [ NI_SLOTS-1:0]                wdone_q;
+  logic     [ NI_SLOTS-1:0]                complete;
   logic     [      IDS-1:0][ TICKET_W-1:0] next_read_q;
   logic     [      IDS-1:0][ TICKET_W-1:0] next_write_q;
   logic     [      IDS-1:0][ TICKET_W-1:0] answer_read_q;
@@ -71,6 +81,12 @@ module fv_rob_check
       if (b_head[s]) b_slot = INDEX_W'(s);
       if (r_head[s]) r_first = INDEX_W'(s);
     end
+  end
+
+  // Take a slot as complete when every chunk completed, it timed out or it
+  // was answered locally
+  for (genvar s = 0; s < NI_SLOTS; s++) begin : g_complete
+    assign complete[s] = local_q[s] || slot_stop_o[s] || slot_done_o[s] == chunks_q[s];
   end
 
   assign r_slot    = r_burst_q ? r_slot_q : r_first;
@@ -122,8 +138,21 @@ module fv_rob_check
       id_q     <= '0;
       len_q    <= '0;
       ticket_q <= '0;
+      chunks_q <= '0;
+      local_q  <= '0;
+      wdone_q  <= '0;
     end else begin
+      // Note the last W beat, which may come in the cycle of the allocation
+      for (int s = 0; s < NI_SLOTS; s++) begin
+        if (alloc_valid_i && alloc_index == INDEX_W'(s)) begin
+          wdone_q[s] <= wdone_i && wdone_slot_i == SLOT_W'(s);
+        end else if (wdone_i && wdone_slot_i == SLOT_W'(s)) begin
+          wdone_q[s] <= 1'b1;
+        end
+      end
       if (alloc_valid_i) begin
+        chunks_q[alloc_index] <= alloc_chunks_i;
+        local_q[alloc_index] <= alloc_local_i;
         kind_q[alloc_index] <= alloc_kind_i;
         id_q[alloc_index] <= alloc_id_i;
         len_q[alloc_index] <= alloc_len_i;
@@ -145,6 +174,20 @@ module fv_rob_check
   // oldest one
   a_rob_b_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !b_take || b_head != '0);
+
+  // Give a B only after the write's last W beat, and B or RLAST only once the
+  // transaction completed, timed out or was answered locally
+  a_rob_b_wdone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !b_take || b_head == '0 || wdone_q[b_slot]);
+
+  a_rob_b_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !b_take || b_head == '0 || complete[b_slot]);
+
+  a_rob_r_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(r_take && s_rlast_o) || (!r_burst_q && r_head == '0) || complete[r_slot]);
 
   // Start a read burst only for the oldest unanswered read of its ID, and
   // keep its beats together with RLAST on the last

@@ -1,7 +1,7 @@
 # Whole response packets and RREADY of bk_ni_tgt with two slots, an in-order slave and no timeout
 [options]
 mode prove
-timeout 600
+timeout 900
 
 [engines]
 abc pdr
