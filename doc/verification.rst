@@ -721,15 +721,16 @@ the bead proofs.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal``, at most four at
-a time, in about ten minutes, and fails on a failed, undecided or timed-out
-proof. ``make formal-long`` runs the deeper versions of the region and
-delivery proofs, in about 40 minutes. ``make formal`` is part of ``make ci``,
-``make formal-long`` is not. The
-properties are written from this specification in wrapper modules that
-model the neighbors of the units with free inputs. Every property also runs
-as a concurrent assertion in the mesh tests, or is checked there by the
-scoreboard, where it needs a packet's identity.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, at most four at a
+time, and fails on a failed, undecided or timed-out proof. Its last run, at
+three jobs on a shared machine, took 16 minutes (Formal proofs, the guide of
+the proofs' folder). ``make formal-long`` runs the deeper versions of the
+region and delivery proofs, in about 40 minutes. ``make formal`` is part of
+``make ci``, ``make formal-long`` is not. The properties are written from this
+specification in wrapper modules that model the neighbors of the units with
+free inputs. Every property also runs as a concurrent assertion in the mesh
+tests, or is checked there by the scoreboard, where it needs a packet's
+identity.
 
 .. list-table::
    :header-rows: 1
@@ -1433,10 +1434,61 @@ figures. ``axi_perf_all_to_all`` was not run for them.
    * - ``retire_40pct_cycles``
      - 843
 
+Formal proofs
+~~~~~~~~~~~~~
+
+Four proofs of ``make formal`` cover the interface, on small builds and with
+the units' neighbors modelled in wrappers. They are listed with their
+environments in the guide of the proofs' folder, Formal proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and build
+     - Property
+     - Depth
+   * - ``rob_slots4``, ``rob_slots2``
+     - ``bk_ni_rob`` with four slots, two read-data blocks, two IDs and bursts
+       of one chunk, with the request side modelled and completions, refusal
+       echoes and timeouts arriving freely, in any order and of either
+       generation. ``slots2`` allocates only two of the slots.
+     - Answers of one ID and channel leave in acceptance order, a read's beats
+       together with ``RLAST`` on the last, and every accepted transaction gets
+       exactly one answer, never one it was not owed. A B waits for the last
+       W beat and for completion or timeout. The codes follow the section
+       Answers of the specification, and each R beat carries its own chunk's
+       data.
+     - 9 cycles with four slots, 13 with two (bounded)
+   * - ``tgt``
+     - ``bk_ni_tgt`` with two slots and two staging blocks, an in-order
+       slave, target timeout and isolation off
+     - Read data is offered only after the slave's last beat, a B packet only
+       after the slave's B, and ``RREADY`` stays high while a read issued to
+       the slave has beats to come
+     - unbounded
+   * - ``retire``
+     - ``bk_retire_seq`` on 2x2 tiles
+     - The step order of the specification's section Boot and retirement, one
+       retirement at a time, lowest tile first
+     - unbounded
+
+The reorder-buffer proof is bounded. Its cover run first reaches an answered
+write at step 6, an answered read at step 7 and two answers of each of two
+slots at step 12. The two-slot run at depth 13 therefore covers two full
+transactions per slot, while the four-slot run at depth 9 covers the first
+answers only. Each further step took three to four times as long as the one
+before, so the four-slot run is kept at depth 9 to fit ``make formal``, and it
+was not run deeper. Multi-chunk bursts, the release and a request mesh that is
+not idle are not modelled. The properties that need no model of the neighbors
+also run as concurrent assertions in the unit tests of the reorder buffer and
+the target and in every AXI top test (Formal proofs, section In simulation).
+
 Not yet verified
 ~~~~~~~~~~~~~~~~
 
-The interface is not yet part of ``make coverage`` and ``make formal``.
+The interface is not yet part of ``make coverage``. Its proofs in ``make
+formal`` are listed above, with their limits.
 
 The message model leaves out AXI4 beats (so W ordering, ``W_BLOCKS`` and
 the target's staging blocks), response codes, the ordering rule and the chunk
