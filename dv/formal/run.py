@@ -123,6 +123,16 @@ def prepare(build):
 def run(proof, build):
     """Run one proof and return its status and elapsed seconds"""
     sby = os.path.basename(proof.sby)
+    # Give each task its own copy of its .sby file, and so its own status
+    # database, because tasks that start together on one database can fail
+    # with an SQLite I/O error
+    if proof.task:
+        copy = f"{proof.name}.sby"
+        shutil.copy(os.path.join(build, sby), os.path.join(build, copy))
+        status = os.path.join(build, proof.name)
+        if os.path.isdir(status):
+            shutil.rmtree(status)
+        sby = copy
     command = ["sby", "-f", sby] + ([proof.task] if proof.task else [])
     log_path = os.path.join(build, proof.name + ".log")
     env = dict(os.environ, TMPDIR="/tmp")
