@@ -348,10 +348,15 @@ the flow and ``region_random`` tests, so a deadlock fails early.
        masks, bead limits and initial beads against the model, and the
        number of passes
    * - ``route_fb1`` to ``route_fb9``, ``route_review_s1``,
-       ``route_finding1``, ``route_harvest_1``, ``route_harvest_7``
+       ``route_finding1``, ``route_harvest_1``, ``route_harvest_7``,
+       ``route_extension_fb8``, ``route_extension_fb5``
      - unit
      - ``bk_route`` with region records and turn masks against the model's
-       static entries, and forced ports taken whatever the beads say
+       static entries, and forced ports taken whatever the beads say. The
+       two extension tests use seeded patterns whose extensions end on
+       another region's ring (an FB-8 on 5x5, an FB-5 and an FB-2 on 8x8),
+       so that destinations lie beyond M or m and the diverting entries of
+       the extension nodes apply
    * - ``region_fb1`` to ``region_fb9`` and the other ``region_*`` tests,
        ``review_s1_*``, ``finding1_*``
      - 4x4 to 8x8
