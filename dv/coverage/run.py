@@ -20,7 +20,13 @@ sys.path.insert(0, os.path.dirname(HERE))
 import run_tests  # noqa: E402
 
 RTL_PREFIX = "rtl/"
+MESH_LIST = "rtl/bk_noc.f"
+AXI_LIST = "rtl/bk_axi_noc.f"
+AXI_TOP = "tb_axi_noc"
+TOP_FILES = ("bk_axi_noc.sv", "bk_axi_pkg.sv")
+GROUPS = ("mesh", "network interface", "AXI top")
 BIND_FILE = os.path.join(HERE, "cover_bind.sv")
+NI_BIND_FILE = os.path.join(HERE, "cover_bind_ni.sv")
 WAIVER_FILE = os.path.join(HERE, "tool_waivers.txt")
 PAST_PROBE = os.path.join(HERE, "past_in_generate.sv")
 CONFIG_FILE = os.path.join(HERE, "coverage.vlt")
@@ -60,11 +66,32 @@ def build_label(key):
 
 def flavour_of(test):
     """The product build that a test exercises."""
+    if test.top == AXI_TOP:
+        return "axi-top"
     if test.params.get("BEAD_MIGRATION") == "0":
         return "static-bead"
     if test.params.get("RUNTIME_RETIRE") == "0":
         return "no-retire"
     return "default"
+
+
+def reads_list(file_lists, wanted):
+    """True when one of the file lists reads the file list wanted, at any depth."""
+    pending = [os.path.join(ROOT, name) for name in file_lists]
+    seen = set()
+    while pending:
+        path = os.path.normpath(pending.pop())
+        if path in seen:
+            continue
+        seen.add(path)
+        if path == os.path.normpath(os.path.join(ROOT, wanted)):
+            return True
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split("//")[0].split()
+                if len(words) == 2 and words[0] in ("-F", "-f"):
+                    pending.append(os.path.join(os.path.dirname(path), words[1]))
+    return False
 
 
 def compile_model(key, build, jobs):
@@ -80,6 +107,8 @@ def compile_model(key, build, jobs):
     for file_list in files:
         command += ["-F", os.path.join(ROOT, file_list)]
     command.append(BIND_FILE)
+    if reads_list(files, AXI_LIST):
+        command.append(NI_BIND_FILE)
     prefix = f"V{top}"
     options = os.path.join(folder, "options.mk")
     with open(options, "w", encoding="utf-8") as handle:
@@ -118,7 +147,7 @@ def run_one(test, binary, build, tables, regions, windows, epochs, default_timeo
     # is still written; the log decides the verdict
     command = [binary, f"+verilator+seed+{test.seed}", "+verilator+error+limit+1000",
                f"+verilator+coverage+file+{data_path}"] + test.plusargs
-    table = tables.get(test.table_key)
+    table = tables.get(test.table_key) if test.tables else None
     if table:
         command.append(f"+LEGAL={table}")
     region = regions.get(test.size) if test.needs_regions else None
@@ -349,6 +378,35 @@ def figures(points, excluded):
     return table, sorted(set(missed))
 
 
+def read_groups():
+    """Unit group of each RTL file, from the mesh and AXI top file lists."""
+    groups = {}
+    for list_name, group in ((MESH_LIST, "mesh"), (AXI_LIST, "network interface")):
+        with open(os.path.join(ROOT, list_name), encoding="utf-8") as handle:
+            for line in handle:
+                name = line.split("//")[0].strip()
+                if not name or name.startswith(("-", "+")):
+                    continue
+                path = os.path.relpath(os.path.join(ROOT, os.path.dirname(list_name), name), ROOT)
+                groups.setdefault(path, "AXI top" if os.path.basename(path) in TOP_FILES
+                                  else group)
+    return groups
+
+
+def group_tables(table, groups):
+    """Sum the per-file figures by unit group; files of no group are returned apart."""
+    sums = {group: [0, 0, 0, 0] for group in GROUPS}
+    strays = []
+    for file_name, row in table.items():
+        group = groups.get(file_name)
+        if group is None:
+            strays.append(file_name)
+            continue
+        for index in range(4):
+            sums[group][index] += row[index]
+    return sums, sorted(strays)
+
+
 def total(table):
     sums = [sum(row[index] for row in table.values()) for index in range(4)]
     return sums
@@ -392,7 +450,7 @@ def main(argv=None):
 def run(args, started):
     if shutil.which("verilator") is None or shutil.which("verilator_coverage") is None:
         raise Failure("verilator and verilator_coverage must be on PATH")
-    for path in (BIND_FILE, CONFIG_FILE, WAIVER_FILE, PAST_PROBE, args.exclusions,
+    for path in (BIND_FILE, NI_BIND_FILE, CONFIG_FILE, WAIVER_FILE, PAST_PROBE, args.exclusions,
                  args.known_misses, args.list):
         if not os.path.isfile(path):
             raise Failure(f"missing file {path}")
@@ -428,21 +486,28 @@ def run(args, started):
     # Compile the models and generate the model tables side by side. A test starts as
     # soon as its model is built. Every build holds its share of the job slots and every
     # test one slot, so that no more than --jobs processes run at a time.
+    # The AXI top's model has the most C++ by far, so it starts first and takes half
+    # of the slots for its compiler.
     build_workers = max(1, min(len(keys), args.jobs))
     jobs_each = max(1, args.jobs // build_workers)
+    shares = {key: max(jobs_each, args.jobs // 2) if key[0] == AXI_TOP else jobs_each
+              for key in keys}
+    keys.sort(key=lambda key: -shares[key])
     slots = threading.Semaphore(args.jobs)
+    taking = threading.Lock()
     lock = threading.Lock()
     failures = []
     results = {}
     done = [0]
 
     def build_job(key):
-        for _ in range(jobs_each):
-            slots.acquire()
+        with taking:
+            for _ in range(shares[key]):
+                slots.acquire()
         try:
-            binary, reason, seconds = compile_model(key, build, jobs_each)
+            binary, reason, seconds = compile_model(key, build, shares[key])
         finally:
-            for _ in range(jobs_each):
+            for _ in range(shares[key]):
                 slots.release()
         with lock:
             print(f"coverage: model {build_label(key)} {'built' if binary else 'FAILED'} in "
@@ -472,7 +537,8 @@ def run(args, started):
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runs:
         compiles = {key: builds.submit(build_job, key) for key in keys}
         with slots:
-            tables = run_tests.generate_tables({test.table_key for test in tests}, build, jobs=1)
+            tables = run_tests.generate_tables({test.table_key for test in tests if test.tables},
+                                               build, jobs=1)
             regions = run_tests.generate_tables(
                 {test.size for test in tests if test.needs_regions}, build,
                 run_tests.REGION_MODEL, "regions", "summary.hex", 1)
@@ -531,6 +597,12 @@ def run(args, started):
         print(f"coverage: build {flavour:12} lines {percent(sums[0], sums[1]):5.1f}% "
               f"({sums[0]}/{sums[1]}), branches {percent(sums[2], sums[3]):5.1f}% "
               f"({sums[2]}/{sums[3]}), {len(per_flavour[flavour])} tests")
+    group_sums, strays = group_tables(table, read_groups())
+    for group in GROUPS:
+        row = group_sums[group]
+        print(f"coverage: group {group:18} lines {percent(row[0], row[1]):5.1f}% "
+              f"({row[0]}/{row[1]}), branches {percent(row[2], row[3]):5.1f}% "
+              f"({row[2]}/{row[3]})")
     sums = total(table)
     line_figure = percent(sums[0], sums[1])
     branch_figure = percent(sums[2], sums[3])
@@ -564,6 +636,20 @@ def run(args, started):
     failures += stale
     if sums[1] == 0 or sums[3] == 0:
         failures.append("no line or branch points over the RTL")
+    for file_name in strays:
+        failures.append(f"{file_name} belongs to no unit group")
+    for group in GROUPS:
+        row = group_sums[group]
+        if row[1] == 0 or row[3] == 0:
+            if not args.names:
+                failures.append(f"no line or branch points in the {group} group")
+            continue
+        if percent(row[0], row[1]) < args.minimum:
+            failures.append(f"{group} line coverage {percent(row[0], row[1]):.1f}% below "
+                            f"{args.minimum:.0f}%")
+        if percent(row[2], row[3]) < args.minimum:
+            failures.append(f"{group} branch coverage {percent(row[2], row[3]):.1f}% below "
+                            f"{args.minimum:.0f}%")
     if line_figure < args.minimum:
         failures.append(f"line coverage {line_figure:.1f}% below {args.minimum:.0f}%")
     if branch_figure < args.minimum:
