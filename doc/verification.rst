@@ -814,15 +814,25 @@ with line, branch and cover property coverage, merges the results and checks
 them. The list has the format of ``dv/tests.txt``, and the tests take the same
 plusargs and model tables. The tests that share a top, file lists and
 parameters share one compiled model and differ only in their plusargs. The
-list covers the three builds of the product at the sizes of the tests: the
+list covers the three builds of the mesh at the sizes of the tests: the
 default build at 4x4 and 64 bits, the static-bead build
 (``BEAD_MIGRATION=0``) and the build without run-time retirement
 (``RUNTIME_RETIRE=0``), together with the unit testbenches of ``bk_alloc``,
-``bk_route`` (4x4 and the nine region types on 5x5) and ``bk_region`` (4x4 and
-5x5). Line and branch figures count the files of ``rtl/`` only. A test fails
-the run when it fails its own checks, and so do a missing file, an unparsed
-coverage record, a figure below 90 % for lines or branches, and a missed cover
-point that is not listed as a known miss.
+``bk_route`` (4x4, the nine region types on 5x5 and the extension patterns
+on 5x5 and 8x8) and ``bk_region`` (4x4 and 5x5). The AXI top ``bk_axi_noc``
+is covered by its own testbench at 4x4 with ``DATA_W`` 64, ``FLIT_W`` 72 and
+the default interface parameters, on one model that runs 26 of the tests of
+``dv/axi/tests.txt``.
+
+Line and branch figures count the files of ``rtl/`` only, in three unit
+groups. The mesh group holds the files of ``rtl/bk_noc.f``, the network
+interface group holds ``bk_ni*.sv``, ``bk_ram.sv`` and ``bk_retire_seq.sv``,
+and the AXI top group holds ``bk_axi_noc.sv`` and ``bk_axi_pkg.sv``. The
+behavioural models of the ASAP7 register-file macros are not counted. A test
+fails the run when it fails its own checks, and so do a missing file, an
+unparsed coverage record, an RTL file in no group, a figure below 90 % for
+lines or branches in any group or over all of them, and a missed cover point
+that is not listed as a known miss.
 
 .. list-table::
    :header-rows: 1
@@ -834,6 +844,9 @@ point that is not listed as a known miss.
    * - ``cover_bind.sv``
      - Cover properties bound into ``bk_router``, ``bk_in_port`` and
        ``bk_route``
+   * - ``cover_bind_ni.sv``
+     - Cover properties bound into the network interface's units and
+       ``bk_retire_seq``, compiled only into models of the AXI top
    * - ``exclusions.txt``
      - Lines left out of the figures, each matched by file and line text,
        with its reason. An entry that matches no line fails the run.
@@ -843,12 +856,16 @@ point that is not listed as a known miss.
      - Assertion failures that the run does not count, and the probe that
        shows why
 
-The run prints the line and branch figures of each file and of each build,
-the merged figures over all builds, the first uncovered lines and branches,
-and every cover point of the RTL and of the bind file with its hit count.
-The annotated sources of the merged result are written to
+The run prints the line and branch figures of each file, of each build and
+of each unit group, the merged figures over all builds, the first uncovered
+lines and branches, and every cover point of the RTL and of the bind files
+with its hit count. The annotated sources of the merged result are written to
 ``build/coverage/merged/annotated``. A cover point is counted once over all
 its instances and builds.
+
+The model of the AXI top has by far the most C++ to compile. The run starts
+that model first and gives its compiler half of the job slots, so that it
+does not finish last.
 
 The plan asks for these cover points: every region type and ring position,
 every detour rule of the table, bead moves up and down and each abort, each
@@ -867,11 +884,11 @@ branch figures of ``bk_route`` show the rows.
      - Where
      - Event
    * - ``c_detour_fb1`` to ``c_detour_fb9``
-     - ``bk_router``
+     - ``bk_route``
      - A head written with a forced or only detour at a node with a region
        record of that type
    * - ``c_detour_north`` to ``c_detour_south_west``, ``c_detour_extension``
-     - ``bk_router``
+     - ``bk_route``
      - The same at each ring position, and on an extension off the ring
    * - ``c_lock_contention``
      - ``bk_router``
@@ -882,6 +899,71 @@ branch figures of ``bk_route`` show the rows.
    * - ``c_head_frozen``
      - ``bk_route``
      - A head in route allocation with its choice frozen
+
+A detour entry on an extension node applies only to a destination beyond the
+extension's reference node (below M, or above m). When an extension runs to
+the mesh edge, no such destination exists, and this is the case on every
+pattern of the other route tests. ``route_extension_fb8`` (seeded pattern
+``random-5x5-5``, an FB-8 whose north extension ends at row 3 on the ring of
+an FB-2) and ``route_extension_fb5`` (``random-8x8-0``, an FB-5 whose north
+extension ends at row 6 and an FB-2 whose south extension ends at row 3) were
+picked with the reference model for extensions that end on another region's
+ring.
+
+The network interface's points stand in ``cover_bind_ni.sv``. The retirement
+sequencer carries ``c_request_mesh``, ``c_drain_wait``, ``c_response_mesh``
+and ``c_acknowledge`` itself, and the top carries its APB window points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+     - Event
+   * - ``c_order_overlap``
+     - ``bk_ni_req_chan``
+     - A request waits for an older one of its channel with the same ID and
+       destination whose byte range overlaps its own, both modifiable
+   * - ``c_order_non_modifiable``
+     - ``bk_ni_req_chan``
+     - The same, with one of the two non-modifiable
+   * - ``c_chunk_wait_read``, ``c_chunk_wait_write``
+     - ``bk_ni_req_rd``, ``bk_ni_req_wr``
+     - A chunk of a non-modifiable INCR burst longer than 16 beats waits for
+       the previous chunk to complete
+   * - ``c_tgt_fixed``, ``c_tgt_incr``, ``c_tgt_wrap``
+     - ``bk_ni_tgt``
+     - An AR or AW of that burst type taken by the slave
+   * - ``c_exokay_read``, ``c_exokay_write``
+     - ``bk_ni_rob``
+     - An R beat or B with ``EXOKAY`` taken by the master
+   * - ``c_exclusive_write_failed``
+     - ``bk_ni_rob``
+     - A B with ``OKAY`` for an exclusive write
+   * - ``c_init_timeout``, ``c_tgt_timeout``
+     - ``bk_ni_rob``, ``bk_ni_tgt``
+     - An initiator and a target timeout
+   * - ``c_isolate_awready``, ``c_isolate_wready``, ``c_isolate_arready``,
+       ``c_isolate_full``
+     - ``bk_ni_tgt``
+     - Isolation with each cause
+   * - ``c_both_generations_owe``
+     - ``bk_ni_rob_timeout``
+     - One slot owes completions in both generations
+   * - ``c_release_forgets``
+     - ``bk_ni_rob_timeout``
+     - A release that takes effect and drops owed completions
+   * - ``c_dead_clear``
+     - ``bk_ni_regs``
+     - A ``DEAD_CLEAR`` write that clears a listed destination
+   * - ``c_late_completion``, ``c_tgt_late_answer``
+     - ``bk_ni_rob``, ``bk_ni_tgt``
+     - A late completion at the initiator, and a late slave answer at the
+       target, dropped
+   * - ``c_retire_drained``, ``c_retire_ack``
+     - ``bk_retire_seq``
+     - The step from the drain wait to the response mesh, and a rising
+       ``retire_ack_o``
 
 The cover properties that the units carry themselves are reported the same
 way.
@@ -896,54 +978,101 @@ checked against it.
 
 The testbench of ``bk_turn_ctl`` is not in the list. Verilator inlines its
 tasks into one coroutine of 1.3 million lines of C++, which did not compile in
-ten minutes. The bead controller is covered through the top-level tests.
+ten minutes. The bead controller is covered through the top-level tests. The
+unit testbenches of the network interface (``ni_req``, ``ni_rob``, ``ni_tgt``,
+``ni_regs``) are not in the list either, and the interface is covered through
+the AXI top.
+
+The AXI testbench compiles and runs in Verilator as it is, with no change.
+Its model, with the bind files, takes about 6 minutes of Verilator and then
+compiles about 300 C++ files.
 
 Figures
 ~~~~~~~
 
-``make coverage JOBS=5`` on the committed RTL, with 47 tests on eleven
-models, gave the figures below. No line is excluded. The figures of the
-static-bead and no-retire builds are low because each runs only the few tests
-that need its parameters. The merged figure is the one checked against 90 %.
+The figures below come from the committed RTL and the list of
+``dv/coverage/tests.txt``, in two invocations of ``dv/coverage/run.py`` on a
+machine that other work loaded heavily. The 26 AXI tests ran with the test
+function of ``run.py``, three at a time, on the AXI top's model that
+``run.py`` had generated in a run stopped for time and whose compiler was
+then resumed by hand. The 49 other tests ran with
+``dv/coverage/run.py --build build/coverage-mesh -j 3`` and their names. The
+merged figures were computed from the coverage files of both by the
+functions of ``run.py``. A single ``make coverage`` over the whole list was
+not completed, so its run time is not measured.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Tests
+   * - Unit group
      - Lines
      - Branches
-   * - Default, with the unit testbenches
-     - 39
-     - 96.5 % (960 of 995)
-     - 98.0 % (529 of 540)
-   * - Static beads
-     - 5
-     - 77.6 % (716 of 923)
-     - 70.0 % (346 of 494)
-   * - No run-time retirement
-     - 3
-     - 82.1 % (812 of 989)
-     - 72.4 % (385 of 532)
-   * - Merged
-     - 47
-     - 96.5 % (963 of 998)
-     - 98.0 % (533 of 544)
+   * - Mesh
+     - 96.5 % (969 of 1,004)
+     - 98.7 % (541 of 548)
+   * - Network interface
+     - 98.0 % (638 of 651)
+     - 98.7 % (531 of 538)
+   * - AXI top
+     - 100.0 % (23 of 23)
+     - 100.0 % (8 of 8)
+   * - All RTL
+     - 97.1 % (1,630 of 1,678)
+     - 98.7 % (1,080 of 1,094)
 
-Of the 73 cover points of the RTL and the bind file, 70 were hit. ``c_abort``
-of ``bk_turn_ctl``, ``c_detour_fb9`` and ``c_detour_extension`` were missed
-and stand in ``known_misses.txt`` with their reasons. The run lists the files
-below 100 % and the lines and branches that no test reached. Most of the
-unreached lines are bodies of functions that Verilator folds into their
-callers or evaluates at elaboration and never counts (``next_phase`` of
-``bk_epoch_root``, which every boot runs through, and the turn functions of
-``bk_turn_ctl``), and they stay in the figures. The others are defaults of
-case statements, and branches of the detour table in ``bk_route``, of the
-join in ``bk_region_join`` and of the epoch and region units.
+One line is excluded, the default of the retirement sequencer's state case.
+In the network interface group, the lines that no test reached are the
+isolation causes ``AWREADY`` and ``ARREADY`` in ``bk_ni_tgt_time``, the
+overflow of the dead list in ``bk_ni_regs``, the backlog of counted events in
+``bk_ni``, and the body of ``form_flit`` in ``bk_ni_tgt_pack``, a function
+that Verilator folds into its callers and never counts. The AXI top's
+tests also reach the mesh, which they run at ``FLIT_W`` 72 inside the two
+meshes of the top.
 
-The run took 411 s with every model compiled afresh, 1,954 s of processor
-time, on the eight-core build machine while other work shared it. A mesh
-model takes about four minutes to compile on one core.
+Before the interface was added, the mesh had 96.5 % of 998 lines and 98.0 %
+of 544 branches, so its figures did not drop. The route tests of the
+extension patterns reach ``c_detour_extension``. Of the 111 cover points of
+the RTL and the bind files, 103 were hit. The eight misses stand in ``known_misses.txt``
+with their reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Status
+   * - ``c_detour_fb9``
+     - Unreachable. Every destination of the only entry that could apply at
+       an FB-9 lies inside the region.
+   * - ``c_abort`` of ``bk_turn_ctl``
+     - Reached only by the column testbench in ``make test`` and the bead
+       proof
+   * - ``c_isolate_awready``, ``c_isolate_arready``
+     - No AXI test holds the ready low. The target unit testbench has a
+       test for each, which the coverage list does not run.
+   * - ``c_release_forgets``
+     - Missed, cause not looked into
+   * - ``c_boot_set``, ``c_queued`` of ``bk_retire_seq``
+     - No AXI test retires a tile through reset or two tiles at once
+   * - ``c_event_backlog`` of ``bk_ni``
+     - No test counts an initiator and a target event of one tile in the same
+       cycle
+
+Every other point of the network interface was hit: both ordering hazards,
+the chunk wait of a non-modifiable INCR burst on both channels, FIXED, INCR
+and WRAP bursts at the target, ``EXOKAY`` reads and writes and a failed
+exclusive write, both timeouts, isolation by ``WREADY`` and by a full table,
+both generations owing at one slot, a cleared dead-list entry, late
+completions at the initiator and late answers at the target, and every step
+of the retirement sequencer.
+
+The 26 AXI tests took 2,448 s of simulation in all (the longest,
+``axi_ce1_release_echo`` and ``axi_same_id_4x4``, about 290 s each) and 885 s
+of wall time three at a time, at a load average between 15 and 60 on eight
+cores. A model of the AXI top without the interface's bind file took 2,010 s
+to build with four compiler jobs in an earlier run at a similar load. The 49
+other tests took 1,203 s of wall time and 3,485 s of processor time with
+three jobs, every model compiled afresh, at a load average between 5 and 12.
+The run time of ``make coverage`` on an unloaded machine was not measured.
 
 Planted faults
 --------------
@@ -1441,7 +1570,7 @@ figures. ``axi_perf_all_to_all`` was not run for them.
 Not yet verified
 ~~~~~~~~~~~~~~~~
 
-The interface is not yet part of ``make coverage`` and ``make formal``.
+The interface is not yet part of ``make formal``.
 
 The message model leaves out AXI4 beats (so W ordering, ``W_BLOCKS`` and
 the target's staging blocks), response codes, the ordering rule and the chunk
