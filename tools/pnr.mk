@@ -22,7 +22,7 @@ EQ_LIBS ?= $(SYNTH_LIBS)
 EQ_ROUTER_RULE ?= on
 EQ_NOC_RULE    ?= off
 
-# Run one layout design: folder, top, file list, build name, kept modules,
+# Run one layout design: folder, top, file lists, build name, kept modules,
 # control rule of the equivalence check
 define pnr_run
 	@test -x "$(PNR_EXE)" || { echo "pnr: laypnr not found"; exit 1; }
@@ -42,7 +42,7 @@ define pnr_run
 	  || { tail -30 $(PNR_DIR)/$(1)/flow.log; echo "pnr: $(1) layout failed, log in $(PNR_DIR)/$(1)/flow.log"; exit 1; }; \
 	  echo "layout_seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(1)/times.txt
 	@echo "pnr: $(1) equivalence of the routed netlist"
-	@gatesyn ref --top $(2) -F $(3) $(addprefix -G ,$(PARAMS_$(4))) --ignore-assertions \
+	@gatesyn ref --top $(2) $(addprefix -F ,$(3)) $(addprefix -G ,$(PARAMS_$(4))) --ignore-assertions $(EQ_REF_OPTIONS) \
 	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -o $(PNR_DIR)/$(1)/eq/in/ref.v \
 	  > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/$(1)/eq/ref.log; echo "pnr: $(1) reference failed"; exit 1; }
@@ -57,16 +57,30 @@ define pnr_run
 	@$(PYTHON) tools/pnr_report.py $(PNR_DIR)/$(1)
 endef
 
-.PHONY: pnr pnr-router pnr-noc gate-test gate-xreset
+# The interface alone, and the AXI top at 2x2 with its routers and interfaces kept
+PNR_NI_BUILD  ?= ni_default
+PNR_AXI_BUILD ?= axi_2x2
+PNR_AXI_KEEP  ?= bk_router bk_ni
+EQ_NI_RULE    ?= on
+EQ_AXI_RULE   ?= off
+
+.PHONY: pnr pnr-router pnr-noc pnr-ni pnr-axi gate-test gate-xreset
 
 # Synthesize apart from make synth, whose mesh keeps fewer modules
-pnr-router pnr-noc: SYNTH_THREADS = $(PNR_CORES)
-pnr-router pnr-noc: SYNTH_DIR = $(PNR_DIR)/synth
+pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_THREADS = $(PNR_CORES)
+pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_DIR = $(PNR_DIR)/synth
+
+# The macros are black boxes of the reference, compared at their pins
+pnr-ni pnr-axi: SYNTH_EXTRA_LIBS = $(SYNTH_MACRO_LIBS)
+pnr-ni pnr-axi: SYNTH_EXTRA_LEFS = $(SYNTH_MACRO_LEFS)
+pnr-ni pnr-axi: EQ_LIBS = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+pnr-ni pnr-axi: EQ_REF_OPTIONS = $(addprefix --ours rtl/asap7/,$(addsuffix .sv,$(SYNTH_MACROS))) \
+  $(addprefix --blackbox ,$(SYNTH_MACROS))
 
 # One step after another, so that no more than PNR_CORES cores are in use
 pnr:
 	@start=$$(date +%s); \
-	  for step in pnr-router pnr-noc gate-test gate-xreset; do \
+	  for step in pnr-router pnr-noc gate-test gate-xreset pnr-ni pnr-axi gate-axi-test gate-axi-xreset; do \
 	    $(MAKE) --no-print-directory $$step || exit 1; \
 	  done; \
 	  echo "pnr: all steps passed in $$(( $$(date +%s) - start )) s"
@@ -76,6 +90,12 @@ pnr-router:
 
 pnr-noc:
 	$(call pnr_run,bk_noc_3x3,bk_noc,$(NOC_LIST),small,$(PNR_NOC_KEEP),$(EQ_NOC_RULE))
+
+pnr-ni:
+	$(call pnr_run,bk_ni,bk_ni,$(SYNTH_AXI_LISTS),$(PNR_NI_BUILD),,$(EQ_NI_RULE))
+
+pnr-axi:
+	$(call pnr_run,bk_axi_noc_2x2,bk_axi_noc,$(SYNTH_AXI_LISTS),$(PNR_AXI_BUILD),$(PNR_AXI_KEEP),$(EQ_AXI_RULE))
 
 # Gate-level simulation of the mesh netlist from synthesis (the one laid out)
 # with the kit's cell models, from unknown values
@@ -130,3 +150,58 @@ gate-xreset:
 	  grep -v '^Note' $(GATE_DIR)/xreset/sim.log | tail -3; \
 	  test $$status = 0 && grep -qx 'PASS tb_gate_reset' $(GATE_DIR)/xreset/sim.log \
 	    || { echo "gate: reset check FAILED, log in $(GATE_DIR)/xreset/sim.log"; exit 1; }
+
+# Gate-level simulation of the AXI top's netlist from synthesis (the one laid
+# out at 2x2), with the kit's cell models and the macros' own models, from
+# unknown values
+GATE_AXI_DIR     ?= $(PNR_DIR)/gate-axi
+GATE_AXI_NETLIST ?= $(PNR_DIR)/synth/bk_axi_noc-$(PNR_AXI_BUILD)/bk_axi_noc.v
+GATE_AXI_TEST    ?= axi_gate_random_2x2
+GATE_AXI_MODELS  := $(addprefix rtl/asap7/,$(addsuffix .sv,$(SYNTH_MACROS)))
+GATE_AXI_PARAMS  := $(PARAMS_$(PNR_AXI_BUILD))
+
+.PHONY: gate-axi-test gate-axi-xreset
+
+# Check the netlist and the models, and wrap the netlist in the name and
+# parameters of bk_axi_noc
+define gate_axi_inputs
+	@test -f $(GATE_AXI_NETLIST) || { echo "gate: no netlist $(GATE_AXI_NETLIST) (make pnr-axi)"; exit 1; }
+	@for f in $(GATE_CELLS) $(GATE_AXI_MODELS); do test -f $$f || { echo "gate: missing models $$f"; exit 1; }; done
+	@mkdir -p $(GATE_AXI_DIR)
+	@sed 's/^module bk_axi_noc(/module bk_axi_noc_netlist(/' $(GATE_AXI_NETLIST) > $(GATE_AXI_DIR)/bk_axi_noc_netlist.v
+	@$(PYTHON) dv/gate/gen_axi_shim.py --rtl rtl/bk_axi_noc.sv --netlist $(GATE_AXI_DIR)/bk_axi_noc_netlist.v \
+	  --netlist-top bk_axi_noc_netlist --params $(GATE_AXI_PARAMS) --out $(GATE_AXI_DIR)/bk_axi_noc_shim.sv
+endef
+
+gate-axi-test:
+	$(gate_axi_inputs)
+	@rm -rf $(GATE_AXI_DIR)/$(GATE_AXI_TEST)
+	@mkdir -p $(GATE_AXI_DIR)/$(GATE_AXI_TEST)
+	@args=$$($(PYTHON) dv/gate/test_args.py --list dv/axi/tests.txt --params "$(GATE_AXI_PARAMS)" $(GATE_AXI_TEST)) \
+	  || { echo "gate: $$args"; exit 1; }; \
+	  pass=$$($(PYTHON) dv/gate/test_args.py --list dv/axi/tests.txt --pass-word $(GATE_AXI_TEST)); \
+	  echo "gate: $(GATE_AXI_TEST) on the $(PNR_AXI_BUILD) AXI netlist, $$args"; \
+	  start=$$(date +%s); \
+	  timeout $(GATE_TIMEOUT) $(SIM) --build $(GATE_AXI_DIR)/$(GATE_AXI_TEST) --top tb_axi_noc \
+	    --threads 1 -nospecify $$args $(GATE_CELLS) rtl/bk_pkg.sv rtl/bk_axi_pkg.sv $(GATE_AXI_MODELS) \
+	    $(GATE_AXI_DIR)/bk_axi_noc_netlist.v $(GATE_AXI_DIR)/bk_axi_noc_shim.sv -F dv/gate/tb_axi_gate.f \
+	    > $(GATE_AXI_DIR)/$(GATE_AXI_TEST)/sim.log 2>&1; status=$$?; \
+	  echo "gate: $(GATE_AXI_TEST) took $$(( $$(date +%s) - start )) s, exit status $$status"; \
+	  tail -4 $(GATE_AXI_DIR)/$(GATE_AXI_TEST)/sim.log; \
+	  test $$status = 0 && grep -qx "$$pass" $(GATE_AXI_DIR)/$(GATE_AXI_TEST)/sim.log \
+	    || { echo "gate: $(GATE_AXI_TEST) FAILED, log in $(GATE_AXI_DIR)/$(GATE_AXI_TEST)/sim.log"; exit 1; }
+
+gate-axi-xreset:
+	$(gate_axi_inputs)
+	@rm -rf $(GATE_AXI_DIR)/xreset
+	@mkdir -p $(GATE_AXI_DIR)/xreset
+	@seed=$$($(PYTHON) -c 'import sys; sys.path.insert(0, "dv"); from run_tests import seed_of; print(seed_of("gate_axi_xreset"))'); \
+	  echo "gate: control outputs after reset, $(PNR_AXI_BUILD) AXI netlist from unknown values, seed $$seed"; \
+	  timeout $(GATE_TIMEOUT) $(SIM) --build $(GATE_AXI_DIR)/xreset --top tb_gate_reset_axi --seed $$seed \
+	    --threads 1 -nospecify $(addprefix -G ,$(filter COLS=% ROWS=% DATA_W=% FLIT_W=%,$(GATE_AXI_PARAMS))) \
+	    $(GATE_CELLS) rtl/bk_pkg.sv rtl/bk_axi_pkg.sv $(GATE_AXI_MODELS) \
+	    $(GATE_AXI_DIR)/bk_axi_noc_netlist.v $(GATE_AXI_DIR)/bk_axi_noc_shim.sv dv/gate/tb_gate_reset_axi.sv \
+	    > $(GATE_AXI_DIR)/xreset/sim.log 2>&1; status=$$?; \
+	  grep -v '^Note' $(GATE_AXI_DIR)/xreset/sim.log | tail -3; \
+	  test $$status = 0 && grep -qx 'PASS tb_gate_reset_axi' $(GATE_AXI_DIR)/xreset/sim.log \
+	    || { echo "gate: AXI reset check FAILED, log in $(GATE_AXI_DIR)/xreset/sim.log"; exit 1; }

@@ -14,6 +14,12 @@ SYNTH_LEFS ?= \
   $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
   $(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 SYNTH_RC       ?= $(SYNTH_PLATFORM)/setRC.tcl
+
+# Register-file macros of the network interface, read after the cells because
+# the first library sets the time unit
+SYNTH_MACROS     ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYNTH_MACRO_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
+SYNTH_MACRO_LEFS ?= $(addprefix $(SYNTH_PLATFORM)/lef/,$(addsuffix .lef,$(SYNTH_MACROS)))
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_TIE_HIGH ?= TIEHIx1_ASAP7_75t_R H
 SYNTH_TIE_LOW  ?= TIELOx1_ASAP7_75t_R L
@@ -25,31 +31,42 @@ SYNTH_DIR      ?= $(BUILD)/synth
 # Modules built once and kept in the mesh netlist, as they are laid out
 SYNTH_NOC_KEEP ?= bk_router
 
-# Parameter set of each top, named as in BUILDS
+# Modules built once and kept in the AXI top's netlist
+SYNTH_AXI_KEEP ?= bk_router bk_ni
+
+# Parameter set of each top, named as in BUILDS and AXI_BUILDS
 SYNTH_ROUTER_BUILD ?= default
 SYNTH_NOC_BUILD    ?= default
+SYNTH_AXI_BUILD    ?= axi_default
+SYNTH_NI_BUILD     ?= ni_default
+
+# Sources of the interface and the AXI top, without the macros' models
+SYNTH_AXI_LISTS ?= $(NOC_LIST) $(RTL_DIR)/bk_axi_noc.f
 
 # Constraints, shared with the layout
 SYNTH_ROUTER_SDC ?= syn/pnr/bk_router/bk_router.sdc
 SYNTH_NOC_SDC    ?= syn/pnr/bk_noc_3x3/bk_noc.sdc
+SYNTH_AXI_SDC    ?= syn/pnr/bk_axi_noc_2x2/bk_axi_noc.sdc
+SYNTH_NI_SDC     ?= syn/pnr/bk_ni/bk_ni.sdc
 
 SYNTH_SCRIPT := tools/synth.tcl
 
-# Run one synthesis: top, file list, SDC, build name, kept modules, further words
+# Run one synthesis: top, file lists, SDC, build name, kept modules, further words.
+# SYNTH_EXTRA_LIBS and SYNTH_EXTRA_LEFS add the macros of a design.
 define synth_run
 	@test -n "$(PARAMS_$(4))" || { echo "synth: no parameters for build '$(4)'"; exit 1; }
-	@for f in $(SYNTH_LIBS) $(SYNTH_LEFS) $(SYNTH_RC); do \
+	@for f in $(SYNTH_LIBS) $(SYNTH_EXTRA_LIBS) $(SYNTH_LEFS) $(SYNTH_EXTRA_LEFS) $(SYNTH_RC); do \
 	  test -f $$f || { echo "synth: missing $$f (is FLOW_HOME set?)"; exit 1; }; \
 	done
 	@mkdir -p $(SYNTH_DIR)/$(1)-$(4)
 	@echo "synth: $(1) ($(4): $(PARAMS_$(4)))"
 	@set -o pipefail; gatesyn $(SYNTH_SCRIPT) \
 	  top=$(1) \
-	  list=$(2) \
+	  list="$(2)" \
 	  sdc=$(3) \
 	  out=$(SYNTH_DIR)/$(1)-$(4) \
-	  libs="$(SYNTH_LIBS)" \
-	  lefs="$(SYNTH_LEFS)" \
+	  libs="$(SYNTH_LIBS) $(SYNTH_EXTRA_LIBS)" \
+	  lefs="$(SYNTH_LEFS) $(SYNTH_EXTRA_LEFS)" \
 	  rc=$(SYNTH_RC) \
 	  reset=$(SYNTH_RESET) \
 	  keep="$(5)" \
@@ -63,12 +80,21 @@ define synth_run
 	  2>&1 | tee $(SYNTH_DIR)/$(1)-$(4)/synth.log
 endef
 
-.PHONY: synth synth-router synth-noc
+.PHONY: synth synth-router synth-noc synth-axi synth-ni
 
-synth: synth-noc
+synth: synth-noc synth-axi
 
 synth-router:
 	$(call synth_run,bk_router,$(ROUTER_LIST),$(SYNTH_ROUTER_SDC),$(SYNTH_ROUTER_BUILD))
 
 synth-noc:
 	$(call synth_run,bk_noc,$(NOC_LIST),$(SYNTH_NOC_SDC),$(SYNTH_NOC_BUILD),$(SYNTH_NOC_KEEP))
+
+synth-axi synth-ni: SYNTH_EXTRA_LIBS = $(SYNTH_MACRO_LIBS)
+synth-axi synth-ni: SYNTH_EXTRA_LEFS = $(SYNTH_MACRO_LEFS)
+
+synth-axi:
+	$(call synth_run,bk_axi_noc,$(SYNTH_AXI_LISTS),$(SYNTH_AXI_SDC),$(SYNTH_AXI_BUILD),$(SYNTH_AXI_KEEP))
+
+synth-ni:
+	$(call synth_run,bk_ni,$(SYNTH_AXI_LISTS),$(SYNTH_NI_SDC),$(SYNTH_NI_BUILD))

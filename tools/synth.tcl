@@ -19,7 +19,7 @@ set top [dict get $config top]
 set out [dict get $config out]
 file mkdir $out
 
-# Expand the file list, whose paths count from its own folder
+# Expand each file list, whose paths count from its own folder
 proc read_file_list {list_file} {
   set folder [file dirname $list_file]
   set channel [open $list_file r]
@@ -37,7 +37,10 @@ proc read_file_list {list_file} {
   close $channel
   return $files
 }
-set sources [read_file_list [dict get $config list]]
+set sources {}
+foreach list_file [dict get $config list] {
+  lappend sources {*}[read_file_list $list_file]
+}
 
 # Load the cells
 puts "synth: $top, [llength $sources] sources, [llength [dict get $config libs]] libraries"
