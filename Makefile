@@ -31,6 +31,11 @@ AXI_BUILDS := axi_small axi_default
 PARAMS_axi_small   := COLS=3 ROWS=3 DATA_W=64 FLIT_W=72
 PARAMS_axi_default := COLS=12 ROWS=8 DATA_W=256 FLIT_W=288
 
+# Further builds of synthesis and layout
+PARAMS_axi_2x2    := COLS=2 ROWS=2 DATA_W=64 FLIT_W=72
+PARAMS_axi_4x4    := COLS=4 ROWS=4 DATA_W=256 FLIT_W=288
+PARAMS_ni_default := COLS=12 ROWS=8 DATA_W=256 FLIT_W=288
+
 include tools/tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep formal formal-long coverage model

@@ -1,0 +1,34 @@
+# bk_axi_noc timing constraints
+
+# Times in ps, loads in fF (ASAP7 library units)
+set clock_period 2083
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# AXI, APB and tile control ports: the logic outside takes 800 ps on each
+# side. Its earliest arrival at the fast corner is its clock tree (80) and
+# register (20). Links between routers and the interfaces' mesh ports are
+# inside this block and need no port budget.
+set tile_in_max 800
+set tile_out_max 800
+set tile_in_min 100
+set tile_out_min [expr {-$tile_in_min}]
+
+set tile_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+
+set_input_delay -clock clk -max $tile_in_max $tile_inputs
+set_input_delay -clock clk -min $tile_in_min $tile_inputs
+set_output_delay -clock clk -max $tile_out_max [all_outputs]
+set_output_delay -clock clk -min $tile_out_min [all_outputs]
+
+set_input_delay -clock clk -max $tile_in_max [get_ports rst_ni]
+set_input_delay -clock clk -min $tile_in_min [get_ports rst_ni]
+
+# rst_ni is asserted asynchronously and released through the reset synchronizer
+set_false_path -from [get_ports rst_ni]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load 2 [all_outputs]

@@ -1,0 +1,42 @@
+# bk_ni timing constraints
+
+# Times in ps, loads in fF (ASAP7 library units)
+set clock_period 2083
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Every port faces either the tile (AXI and APB) or the tile port of a mesh
+# router, and each side takes 800 ps of logic. The earliest arrival at the fast
+# corner is the far side's clock tree (80) and register (20).
+set port_in_max 800
+set port_out_max 800
+set port_in_min 100
+set port_out_min [expr {-$port_in_min}]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni coord_i*}]]
+
+set_input_delay -clock clk -max $port_in_max $data_inputs
+set_input_delay -clock clk -min $port_in_min $data_inputs
+set_output_delay -clock clk -max $port_out_max [all_outputs]
+set_output_delay -clock clk -min $port_out_min [all_outputs]
+
+set_input_delay -clock clk -max $port_in_max [get_ports rst_ni]
+set_input_delay -clock clk -min $port_in_min [get_ports rst_ni]
+
+# rst_ni comes from the reset synchronizer of the AXI top, where its release is
+# timed. Alone the interface has no synchronizer and an unbuffered reset net
+# until placement, so no path from the port is timed here.
+set_false_path -from [get_ports rst_ni]
+
+# coord_i is quasi-static. The AXI top ties it to constants, so it holds one
+# value from power-up on and no change of it reaches a register in use. Its
+# delays are given, but no path from it is timed.
+set_input_delay -clock clk -max $port_in_max [get_ports coord_i*]
+set_input_delay -clock clk -min $port_in_min [get_ports coord_i*]
+set_false_path -from [get_ports coord_i*]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load 2 [all_outputs]

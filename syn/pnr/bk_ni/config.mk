@@ -1,0 +1,31 @@
+# bk_ni layout, default parameters (DATA_W=256, FLIT_W=288) with its register files
+
+export DESIGN_NAME     = bk_ni
+export DESIGN_NICKNAME = bk_ni
+export PLATFORM        = asap7
+
+# Netlist from synthesis, given by the caller
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(dir $(DESIGN_CONFIG))bk_ni.sdc
+
+# Register-file macros that bk_ram places for arrays above 4,096 bits
+export MACRO_NAMES      = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Slow corner for setup, fast corner for hold
+export CORNER         = WC
+export CORNERS        = WC BC
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Per-corner slacks and unrouted nets for the report check
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))../signoff.tcl
+
+# Floorplan
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
