@@ -47,11 +47,14 @@ module bk_ram #(
     assign rdata_o = rdata_q;
 
   end else begin : g_macro
-    // Tile the array from the 1R1W register files of the PDK, the smallest
-    // depth that holds DEPTH up to 128 words and rows of 128 words beyond it.
-    // The one-port RAMs are left out because a read and a write to one bank
-    // in the same cycle would need a stall, which this port list lacks.
-    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    // Tile the array from the 1R1W register files of the PDK: 32 words up to
+    // DEPTH 32, and rows of 64 words beyond it. The one-port RAMs are left out
+    // because a read and a write to one bank in the same cycle would need a
+    // stall, which this port list lacks. The 128-word register file is left
+    // out too, because its abstract puts the supply straps on M4 within
+    // 24 nm of the data pins, and the router cannot reach those pins without
+    // spacing violations.
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
     localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -120,20 +123,8 @@ module bk_ram #(
             .wdata_in (wdata_pad[LSB+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
           );
-        end else if (MACRO_DEPTH == 64) begin : g_rf64
+        end else begin : g_rf64
           fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (macro_raddr),
-            .rdata_out(row_rdata[row][LSB+:MACRO_WIDTH]),
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (macro_waddr),
-            .wdata_in (wdata_pad[LSB+:MACRO_WIDTH]),
-            .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end else begin : g_rf128
-          fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re),
             .raddr_in (macro_raddr),
