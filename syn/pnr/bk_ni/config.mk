@@ -13,9 +13,8 @@ export MACRO_NAMES      = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
-# Keep 5 um around each macro. Every data pin of these macros lies on M4 along
-# one edge, and with a 2 um halo the placer set two macros 2.7 um apart, pins
-# facing, which left over 1,300 DRC violations in the channel between them.
+# Keep 5 um around each macro, because every data pin of these macros lies
+# on M4 along one edge and needs room for its wire.
 export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY  = fake.*
 
