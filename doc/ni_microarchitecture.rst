@@ -705,6 +705,9 @@ written at the same edge returns the old word. Up to 4,096 bits it is built
 from flops. Above that it is tiled from the 1R1W register files of the ASAP7
 PDK, whose simulation models are in ``rtl/asap7``. The one-port RAMs are not
 used, because a read and a write of one bank in one cycle would need a stall.
+The 128-word register file is not used either: its abstract puts the supply
+straps on M4 24 nm from the data pins, and a layout with ten of them kept
+over 1,200 spacing violations at those pins.
 
 .. list-table::
    :header-rows: 1
@@ -715,12 +718,9 @@ used, because a read and a write of one bank in one cycle would need a stall.
    * - up to 32
      - ``fakeregfile_32x46`` (32 words of 46 bits)
      - ``ceil(WIDTH/46)`` macros side by side
-   * - 33 to 64
+   * - above 32
      - ``fakeregfile_64x64``
-     - ``ceil(WIDTH/64)`` macros side by side
-   * - above 64
-     - ``fakeregfile_128x64``
-     - ``ceil(WIDTH/64)`` macros per row, ``ceil(DEPTH/128)`` rows
+     - ``ceil(WIDTH/64)`` macros per row, ``ceil(DEPTH/64)`` rows
 
 Unused columns are written with zero, and the read data of a row is selected
 by the row of the last read, kept in a register. The macros hold their output
@@ -737,7 +737,7 @@ build's reads zero.
      - Bits used of the macros' bits
    * - Reorder RAM (``bk_ni_rob_rd``)
      - 258 x 256 (``DATA_W + 2``, ``ROB_BLOCKS * 16``)
-     - 10 ``fakeregfile_128x64``, 5 per row, 2 rows
+     - 20 ``fakeregfile_64x64``, 5 per row, 4 rows
      - 66,048 of 81,920
    * - Write-data buffer (``bk_ni_req_wr``)
      - 288 x 32 (``DATA_W + DATA_W/8``, ``W_BLOCKS * 16``)
@@ -748,11 +748,10 @@ build's reads zero.
      - 5 ``fakeregfile_64x64``
      - 16,512 of 20,480
 
-One interface therefore holds 22 macros, and the default 12x8 block 2,112. At
+One interface therefore holds 32 macros, and the default 12x8 block 3,072. At
 ``DATA_W`` 64 and ``FLIT_W`` 72, the width of most tests, the write-data
-buffer (72 x 32) is built from flops, the reorder RAM (66 x 256) from four
-``fakeregfile_128x64`` and the staging RAM (66 x 64) from two
-``fakeregfile_64x64``.
+buffer (72 x 32) is built from flops, the reorder RAM (66 x 256) from eight
+``fakeregfile_64x64`` and the staging RAM (66 x 64) from two.
 
 Retirement sequencer
 --------------------
@@ -911,3 +910,55 @@ the slave, 3 from the slave's last R beat or B to the response head offered,
 and 4 from the response head ejected to the first R beat or B, against a
 bound of 4. The target-side figure includes the second header flit of that
 width.
+
+Timing and layout
+-----------------
+
+The network interface is laid out twice: alone at its default parameters
+(``syn/pnr/bk_ni``), and inside the AXI top at 2x2 with ``DATA_W`` 64 and
+``FLIT_W`` 72 (``syn/pnr/bk_axi_noc_2x2``). Both are built for one clock of
+480 MHz (2083 ps) at the slow corner and timed for setup and hold at the
+slow and the fast corner (``CORNERS = WC BC``), with the clock uncertainty
+of the mesh (50 ps for setup, 20 ps for hold). Synthesis reads the same
+constraints.
+
+.. list-table:: Port budgets (ps, from the clock edge at the source)
+   :header-rows: 1
+
+   * - Ports
+     - Input maximum
+     - Input minimum
+     - Output maximum
+     - Output minimum
+   * - Every port of ``bk_ni`` but the clock (AXI, APB, the tile ports of
+       both meshes, tile status)
+     - 800
+     - 100
+     - 800
+     - -100
+   * - Every port of ``bk_axi_noc`` but the clock (AXI, APB, harvest and
+       retirement)
+     - 800
+     - 100
+     - 800
+     - -100
+
+The interface sits between the tile and the tile ports of two routers, and
+each of these neighbours keeps 800 ps of the period for its own logic, as
+the tile ports of the mesh do. The minimum of 100 ps is the earliest arrival
+at the fast corner from a neighbour's clock tree and register.
+
+Three paths are not timed, and the constraints give the reason beside each:
+
+* ``rst_ni`` of ``bk_ni`` comes from the reset synchronizer of the AXI top.
+  Alone, the interface has no synchronizer of its own, so no path from the
+  port is timed there. Its release is timed in the layout of the AXI top,
+  from the synchronizer's register.
+* ``coord_i`` of ``bk_ni`` is quasi-static. The AXI top ties it to
+  constants, so it holds one value from power-up on and never changes while
+  the clock runs.
+* ``rst_ni`` of ``bk_axi_noc`` is asserted asynchronously and released
+  through ``bk_rst_sync``, as in the mesh.
+
+The register files are placed by the flow's macro placer with a halo of
+5 um, because every data pin of these macros lies on M4 along one edge.
