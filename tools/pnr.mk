@@ -32,7 +32,7 @@ define pnr_run
 	$(call synth_run,$(2),$(3),syn/pnr/$(1)/$(2).sdc,$(4),$(5),stages=$(abspath $(PNR_DIR)/$(1)/eq/in/stages))
 	@echo "pnr: $(1) layout on $(PNR_CORES) cores"
 	@set -o pipefail; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -f $(PNR_FLOW) \
+	  $(PNR_FLOW_ENV) $(MAKE) --no-print-directory -f $(PNR_FLOW) \
 	    DESIGN_CONFIG=$(abspath syn/pnr/$(1)/config.mk) \
 	    WORK_HOME=$(abspath $(PNR_DIR)/$(1)/flow) \
 	    SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(2)-$(4)/$(2).v) \
@@ -70,12 +70,15 @@ EQ_AXI_RULE   ?= off
 pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_THREADS = $(PNR_CORES)
 pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_DIR = $(PNR_DIR)/synth
 
+# The interface's ports are timed against a virtual clock that follows its
+# own tree (align_virtual_clocks -follow)
+pnr-ni: PNR_FLOW_ENV = PNR_ALIGN_VIRTUAL_CLOCKS=1
+
 # The macros are black boxes of the reference, compared at their pins
 pnr-ni pnr-axi: SYNTH_EXTRA_LIBS = $(SYNTH_MACRO_LIBS)
 pnr-ni pnr-axi: SYNTH_EXTRA_LEFS = $(SYNTH_MACRO_LEFS)
 pnr-ni pnr-axi: EQ_LIBS = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
-pnr-ni pnr-axi: EQ_REF_OPTIONS = $(addprefix --ours rtl/asap7/,$(addsuffix .sv,$(SYNTH_MACROS))) \
-  $(addprefix --blackbox ,$(SYNTH_MACROS))
+pnr-ni pnr-axi: EQ_REF_OPTIONS = $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --blackbox ,$(SYNTH_MACROS))
 
 # One step after another, so that no more than PNR_CORES cores are in use
 pnr:
