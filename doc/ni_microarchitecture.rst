@@ -945,8 +945,20 @@ constraints.
 
 The interface sits between the tile and the tile ports of two routers, and
 each of these neighbours keeps 800 ps of the period for its own logic, as
-the tile ports of the mesh do. The minimum of 100 ps is the earliest arrival
-at the fast corner from a neighbour's clock tree and register.
+the tile ports of the mesh do. In the AXI top the constraints count the
+minimum of 100 ps from the ideal clock edge, as the mesh's do: it is the
+earliest arrival at the fast corner from a neighbour's clock tree and
+register.
+
+The interface alone counts its port delays from a virtual clock whose
+latency the layout keeps equal to the arrival of the clock at the block's
+own registers, because every neighbour hangs on the same balanced tree. The
+100 ps minimum is then the neighbour's register and a reserve for the skew
+between trees. Some register-file data pins of the reorder RAM are fed from
+the response mesh's ejection port through a buffer alone, and against the
+ideal clock they missed hold by 116 ps at the slow corner (the tree reaches
+the macros after about 200 ps and their hold time is 50 ps), with hold
+repair stopped at its buffer limit.
 
 Three paths are not timed, and the constraints give the reason beside each:
 
