@@ -71,8 +71,14 @@ pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_THREADS = $(PNR_CORES)
 pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_DIR = $(PNR_DIR)/synth
 
 # The interface's ports are timed against a virtual clock that follows its
-# own tree (align_virtual_clocks -follow)
-pnr-ni: PNR_FLOW_ENV = PNR_ALIGN_VIRTUAL_CLOCKS=1
+# own tree. PNR_ALIGN_VIRTUAL_CLOCKS=1 alone did not reach the steps, so a hook
+# before each step sets it. The tree's skew limit is cut from laypnr's 10 % of
+# the period to 80 ps, because at 250 ps and more hold repair ran out of
+# buffers at the register files.
+PNR_FOLLOW_HOOK := $(abspath tools/pnr_follow.tcl)
+PNR_FOLLOW_STEPS := FLOORPLAN GLOBAL_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
+pnr-ni: PNR_FLOW_ENV = $(foreach step,$(PNR_FOLLOW_STEPS),PRE_$(step)_TCL=$(PNR_FOLLOW_HOOK)) \
+  CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 80"
 
 # The macros are black boxes of the reference, compared at their pins
 pnr-ni pnr-axi: SYNTH_EXTRA_LIBS = $(SYNTH_MACRO_LIBS)
