@@ -34,9 +34,9 @@ after a pop and may be spent in the cycle they arrive, so a FIFO depth of four
 carries back-to-back worms at full link rate.
 
 The mesh `bk_noc` is release 1.0. The AXI4 network interface and the
-two-mesh top `bk_axi_noc` (below) are new. They pass their tests, but they
-are not part of a release yet: their coverage, proofs, synthesis and layout
-have not been run.
+two-mesh top `bk_axi_noc` (below) are new. They pass their tests and are
+synthesized and laid out (Implementation), but they are not part of a
+release yet: their coverage and proofs have not been run.
 
 ```
    tile (x,y): AXI4 master            AXI4 slave
@@ -171,9 +171,10 @@ formats the SystemVerilog in place. Outside CI, `make model` runs the Murphi
 models of the network interface's protocol (the package `rumur` must be
 installed), `make model-sweep` checks
 thousands of seeded fault patterns on seven mesh sizes, `make formal-long`
-runs the deeper proofs, `make synth` synthesizes the default mesh,
-`make synth-router` one router, and `make pnr` lays out one router and a
-3x3 mesh with the equivalence and gate-level checks.
+runs the deeper proofs, `make synth` synthesizes the default mesh and the
+default AXI top, `make synth-router` one router, and `make pnr` lays out one
+router, a 3x3 mesh, one network interface and the AXI top at 2x2 with the
+equivalence and gate-level checks.
 
 `make ci` holds 136 reference-model tests and 5 exhaustive model proofs, the
 register header check, 175 simulation tests of `dv/tests.txt` (166 pass, and
@@ -272,32 +273,69 @@ by `make pnr` with the settings in `syn/pnr/`:
 |---|---|---|---|---|---|---|---|
 | `bk_router`, `FLIT_W` 256 | 53,197 | 6,641.0 | 54.0 % | 86.7 / 252.6 | 45.1 / 10.8 | 0 | 0 |
 | `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | 0 | 0 |
+| `bk_ni`, default, 32 register files | 91,809 | 10,464.4 | 48.8 % | 31.5 / 144.3 | 16.2 / -63.1 | 0 | 0 |
+| `bk_axi_noc`, 2x2 at `DATA_W` 64 | not measured | | | | | | |
 
 The cell counts include tap cells and the buffers that the flow adds, but
 not fill. Most of those buffers pad hold on the input ports.
-The two timing exceptions (the asynchronous reset input and the
+The two timing exceptions of the mesh (the asynchronous reset input and the
 quasi-static router coordinates) are given with their reasons in
-`doc/microarchitecture.rst` (Timing and layout).
+`doc/microarchitecture.rst` (Timing and layout), and the three of the
+network interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing
+and layout).
 
-Both routed netlists are proven equal to their RTL. The synthesized 3x3
+The interface's layout fails `make pnr-ni`: hold misses by 63.1 ps at the
+fast corner (total -78.2 ps), while setup, DRC, routing and equivalence pass.
+Its ports are timed against a virtual clock that follows the block's own
+tree, and its tree's skew is held to 80 ps. The virtual clock has one latency
+for both corners, so the fast corner's output ports are judged against the
+slow corner's tree: the misses are on output ports (`rsp_ej_tready_o` by
+52 ps, `m_wdata_o` bits by up to 13 ps) and by 1 ps at write-data pins of a
+register file, by a check of the routed design with placement wires. Two earlier settings failed too:
+with the ideal port clock and the tree's default skew (about 250 ps), hold
+repair ran out of buffers and left -116 ps of hold at register-file pins,
+and a second such run met hold with some 40,000 buffers but missed setup by
+23.4 ps at the slow corner on an input path that those buffers lengthened.
+The AXI top at 2x2 had not finished its layout when these figures were
+taken, so it has no layout figures and no equivalence verdict yet.
+
+The routed router and mesh netlists are proven equal to their RTL, and so
+is the interface's (eqcheck's control rule on, its 32 register files
+compared at their pins). The synthesized 3x3
 netlist passes `all_pairs` of the top-level testbench in gate-level
 simulation (`make gate-test`), and started from unknown values it leaves
-reset with every control output known (`make gate-xreset`). Both checks run
-inside `make pnr`.
+reset with every control output known (`make gate-xreset`). The synthesized
+2x2 netlist of the AXI top passes `axi_gate_random_2x2` of `dv/axi/tests.txt`
+(40 requests per master, 1,487 cycles, `make gate-axi-test`), and from
+unknown values it leaves reset with every control output known and answers
+APB reads of both meshes and all four interfaces (`make gate-axi-xreset`).
+These checks run inside `make pnr`.
 
 Synthesis at the slow ASAP7 corner against 480 MHz, measured by
-`make synth-router` and `make synth` with the constraints in `syn/`:
+`make synth-router` and `make synth` (`synth-noc` and `synth-axi`) with the
+constraints in `syn/`:
 
 | Top | Cells | Registers | Area (um2) | Clock by the synthesis estimate of the layout |
 |---|---|---|---|---|
 | `bk_router`, default width | 38,493 | 9,043 | 5,554 | missed by 1 ps |
 | `bk_noc`, 12x8 at 256 bits, router kept | 3,729,799 | 868,354 | 535,339 | met with 51 ps to spare |
+| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,023,219 | 2,957,547 | 2,495,660 | missed by 34 ps |
 
 The router's latest estimated path runs from the bead state of the turn
 controller to the sideband output. The estimate is not a layout, and the
 router's layout above meets the clock with 87 ps to spare at the slow
 corner. By ideal clocks and fan-out wires, before any repair, the worst path
 of the router is 161 ps late.
+
+The AXI top's cells and area include its 3,072 register-file macros (2,400
+of 64 words and 672 of 32 words). Its latest estimated path lies inside the
+router, from the region unit's sideband register to the sideband output.
+The router is built once for all its places, and inside the AXI top the
+estimate gives its ports a smaller share of the period than in the mesh
+alone. The run took 9 minutes 55 seconds on two threads and peaked at 9.7 GB,
+of which the timing reports took about half. A 4x4 build (`axi_4x4`, 2,160,124
+cells) took 3 minutes and 1.9 GB, measured before the reorder RAM moved to
+64-word register files.
 
 ## Verification closure
 
@@ -377,7 +415,8 @@ read against the same rule:
 | Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
-| No coverage, proofs, synthesis or layout of the interface | `make coverage`, `make formal`, `make synth` and `make pnr` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
+| The interface's and the AXI top's layouts do not pass | `make pnr-ni` misses hold at the fast corner by 63.1 ps (Implementation). The 2x2 layout of the AXI top had not finished when the figures were taken, so `make pnr` stops at `pnr-ni` and its AXI steps have not run to the end. The AXI gate-level checks pass when run alone. |
+| No coverage or proofs of the interface | `make coverage` and `make formal` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
 | Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
 | `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
 
