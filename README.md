@@ -274,7 +274,7 @@ by `make pnr` with the settings in `syn/pnr/`:
 | `bk_router`, `FLIT_W` 256 | 53,197 | 6,641.0 | 54.0 % | 86.7 / 252.6 | 45.1 / 10.8 | 0 | 0 |
 | `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | 0 | 0 |
 | `bk_ni`, default, 32 register files | 91,809 | 10,464.4 | 48.8 % | 31.5 / 144.3 | 16.2 / -63.1 | 0 | 0 |
-| `bk_axi_noc`, 2x2 at `DATA_W` 64 | not measured | | | | | | |
+| `bk_axi_noc`, 2x2 at `DATA_W` 64, 24 register files | 444,977 | 57,223.7 | 51.0 % | -62.6 / 254.8 | 38.5 / 5.7 | 0 | 0 |
 
 The cell counts include tap cells and the buffers that the flow adds, but
 not fill. Most of those buffers pad hold on the input ports.
@@ -296,12 +296,20 @@ with the ideal port clock and the tree's default skew (about 250 ps), hold
 repair ran out of buffers and left -116 ps of hold at register-file pins,
 and a second such run met hold with some 40,000 buffers but missed setup by
 23.4 ps at the slow corner on an input path that those buffers lengthened.
-The AXI top at 2x2 had not finished its layout when these figures were
-taken, so it has no layout figures and no equivalence verdict yet.
+The AXI top's layout at 2x2 fails `make pnr-axi` on setup at the slow
+corner: -62.6 ps (total -314.5 ps), with hold, DRC and routing clean. Its
+ports keep the mesh's ideal port clock. The clock tree reaches the
+registers after up to 620 ps at the slow corner, so the 100 ps input minimum
+is padded by hold buffers, and on the worst path from `s_awlen_i` to the AW
+channel's decoded skid register (`u_req.u_aw.skid_decoded_q`) some 650 ps of
+those buffers come before the length decode, which then misses the capture.
+Registering the raw AW and AR fields before the decode would take that logic
+off the port path.
 
 The routed router and mesh netlists are proven equal to their RTL, and so
 is the interface's (eqcheck's control rule on, its 32 register files
-compared at their pins). The synthesized 3x3
+compared at their pins). The equivalence of the routed 2x2 AXI top had not
+finished when these figures were taken. The synthesized 3x3
 netlist passes `all_pairs` of the top-level testbench in gate-level
 simulation (`make gate-test`), and started from unknown values it leaves
 reset with every control output known (`make gate-xreset`). The synthesized
@@ -415,7 +423,7 @@ read against the same rule:
 | Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
-| The interface's and the AXI top's layouts do not pass | `make pnr-ni` misses hold at the fast corner by 63.1 ps (Implementation). The 2x2 layout of the AXI top had not finished when the figures were taken, so `make pnr` stops at `pnr-ni` and its AXI steps have not run to the end. The AXI gate-level checks pass when run alone. |
+| The interface's and the AXI top's layouts do not pass | `make pnr-ni` misses hold at the fast corner by 63.1 ps and `make pnr-axi` setup at the slow corner by 62.6 ps (Implementation), so `make pnr` stops at `pnr-ni`. The AXI gate-level checks pass when run alone. |
 | No coverage or proofs of the interface | `make coverage` and `make formal` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
 | Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
 | `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
