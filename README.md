@@ -308,8 +308,9 @@ off the port path.
 
 The routed router and mesh netlists are proven equal to their RTL, and so
 is the interface's (eqcheck's control rule on, its 32 register files
-compared at their pins). The equivalence of the routed 2x2 AXI top had not
-finished when these figures were taken. The synthesized 3x3
+compared at their pins). The equivalence of the routed 2x2 AXI top has not
+run: its reference keeps the flop build of `bk_ram` (the 72 x 32 write-data
+buffer) as a memory, which the equivalence job refuses. The synthesized 3x3
 netlist passes `all_pairs` of the top-level testbench in gate-level
 simulation (`make gate-test`), and started from unknown values it leaves
 reset with every control output known (`make gate-xreset`). The synthesized
@@ -423,7 +424,7 @@ read against the same rule:
 | Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
-| The interface's and the AXI top's layouts do not pass | `make pnr-ni` misses hold at the fast corner by 63.1 ps and `make pnr-axi` setup at the slow corner by 62.6 ps (Implementation), so `make pnr` stops at `pnr-ni`. The AXI gate-level checks pass when run alone. |
+| The interface's and the AXI top's layouts do not pass | `make pnr-ni` misses hold at the fast corner by 63.1 ps and `make pnr-axi` setup at the slow corner by 62.6 ps (Implementation), so `make pnr` stops at `pnr-ni`. The routed AXI top is not yet proven equal to its RTL, because the equivalence job refuses the flop RAM of its reference. The AXI gate-level checks pass when run alone. |
 | No coverage or proofs of the interface | `make coverage` and `make formal` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
 | Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
 | `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
