@@ -46,9 +46,13 @@ all: ci
 # the proofs run side by side, so that the longest lint and the longest proofs
 # start at once and overlap the tests. Coverage follows with every core, and
 # the mutants come last, because their time limits come from runs of their
-# tests on an otherwise idle machine.
+# tests on an otherwise idle machine. The tests and proofs run at a lower
+# priority there, because the single-threaded lint of the default AXI top
+# otherwise gets a fraction of a core and ends long after them.
+NICE ?=
 ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) lint-verilator-axi_default test formal lint elab
+	@$(MAKE) --no-print-directory -j$(JOBS) NICE="nice -n 10" \
+	  lint-verilator-axi_default test formal lint elab
 	@$(MAKE) --no-print-directory coverage
 	@$(MAKE) --no-print-directory mutants
 
@@ -129,7 +133,7 @@ test-regs:
 
 # The mesh tests and those of the AXI top in one pool, the longest first
 test-sim:
-	@$(PYTHON) dv/run_tests.py --list dv/tests.txt --list dv/axi/tests.txt --build $(BUILD)/tests -j $(JOBS)
+	@$(NICE) $(PYTHON) dv/run_tests.py --list dv/tests.txt --list dv/axi/tests.txt --build $(BUILD)/tests -j $(JOBS)
 
 # Protocol models of the network interface, outside make ci
 model:
@@ -144,7 +148,7 @@ coverage:
 
 # Formal proofs of dv/formal
 formal:
-	@$(PYTHON) dv/formal/run.py --build $(BUILD)/formal -j 4
+	@$(NICE) $(PYTHON) dv/formal/run.py --build $(BUILD)/formal -j 4
 
 # The deeper region and delivery proofs, which take about 40 minutes
 formal-long:
