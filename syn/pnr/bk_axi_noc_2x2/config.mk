@@ -32,3 +32,7 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# Limit the tree's skew to 80 ps, the reserve that the port minimum keeps for
+# the skew between this tree and a neighbour's
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80

@@ -5,15 +5,20 @@ set clock_period 2083
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Port delays count from a virtual clock of the same period. In the AXI top the
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port delays count from the arrival of the clock at a register of this
+# block's own tree, the boot flag of the request mesh. In the AXI top the
 # routers and the tile logic on the other side of every port hang on the same
-# balanced tree as this block, so the layout gives the virtual clock the
-# latency of this block's own tree. Against the ideal clock the 100 ps minimum
-# missed hold by 116 ps at register-file data pins fed straight from the
-# ports, and hold repair ran out of buffers.
-create_clock -name clk_port -period $clock_period
-set_clock_uncertainty -setup 50 [get_clocks {clk clk_port}]
-set_clock_uncertainty -hold 20 [get_clocks {clk clk_port}]
+# balanced tree as this block, so their launch and capture follow the tree at
+# each corner, the slow tree at the slow corner and the fast tree at the fast
+# corner. Until the tree is built the reference register sees the ideal clock.
+# Against the ideal clock the 100 ps minimum missed hold by 116 ps at
+# register-file data pins fed straight from the ports. A virtual clock with
+# one latency for both corners judged the fast corner against the slow tree,
+# and outputs missed hold by up to 52 ps there.
+set port_reference [get_pins {req_opened_q*/CLK}]
 
 # Every port faces either the tile (AXI and APB) or the tile port of a mesh
 # router, and each side takes 800 ps of logic. The earliest arrival at the fast
@@ -25,13 +30,13 @@ set port_out_min [expr {-$port_in_min}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni coord_i*}]]
 
-set_input_delay -clock clk_port -max $port_in_max $data_inputs
-set_input_delay -clock clk_port -min $port_in_min $data_inputs
-set_output_delay -clock clk_port -max $port_out_max [all_outputs]
-set_output_delay -clock clk_port -min $port_out_min [all_outputs]
+set_input_delay -clock clk -reference_pin $port_reference -max $port_in_max $data_inputs
+set_input_delay -clock clk -reference_pin $port_reference -min $port_in_min $data_inputs
+set_output_delay -clock clk -reference_pin $port_reference -max $port_out_max [all_outputs]
+set_output_delay -clock clk -reference_pin $port_reference -min $port_out_min [all_outputs]
 
-set_input_delay -clock clk_port -max $port_in_max [get_ports rst_ni]
-set_input_delay -clock clk_port -min $port_in_min [get_ports rst_ni]
+set_input_delay -clock clk -reference_pin $port_reference -max $port_in_max [get_ports rst_ni]
+set_input_delay -clock clk -reference_pin $port_reference -min $port_in_min [get_ports rst_ni]
 
 # rst_ni comes from the reset synchronizer of the AXI top, where its release is
 # timed. Alone the interface has no synchronizer and an unbuffered reset net
@@ -41,8 +46,8 @@ set_false_path -from [get_ports rst_ni]
 # coord_i is quasi-static. The AXI top ties it to constants, so it holds one
 # value from power-up on and no change of it reaches a register in use. Its
 # delays are given, but no path from it is timed.
-set_input_delay -clock clk_port -max $port_in_max [get_ports coord_i*]
-set_input_delay -clock clk_port -min $port_in_min [get_ports coord_i*]
+set_input_delay -clock clk -reference_pin $port_reference -max $port_in_max [get_ports coord_i*]
+set_input_delay -clock clk -reference_pin $port_reference -min $port_in_min [get_ports coord_i*]
 set_false_path -from [get_ports coord_i*]
 
 # Port drive and load
