@@ -2,13 +2,19 @@
 """eqcheck job for a routed netlist"""
 
 import argparse
+import re
 import sys
 
 # Findings under which an x of the reference stands for a don't-care value
 DONT_CARE_KINDS = {"x", "undriven", "full_case", "parallel_case"}
 
-# Findings that the check cannot proceed under
-REFUSED_KINDS = {"stop", "latch", "memory"}
+# Findings that the check cannot proceed under. A finding of kind memory only
+# reserves the name of an array, which the reference still writes as
+# registers, so the reference itself is searched for memory cells instead.
+REFUSED_KINDS = {"stop", "latch"}
+
+# Word-level memory cells, which eqcheck would have to take as a whole
+MEMORY_CELL = re.compile(r"^\s*\\\$mem\w*\s")
 
 
 def read_findings(path):
@@ -23,12 +29,22 @@ def read_findings(path):
     return kinds
 
 
+def memory_cells(path):
+    count = 0
+    with open(path, encoding="utf-8") as reference:
+        for line in reference:
+            if MEMORY_CELL.match(line):
+                count += 1
+    return count
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True)
     parser.add_argument("--clock", required=True)
     parser.add_argument("--libs", required=True, help="Liberty files, separated by blanks")
     parser.add_argument("--findings", required=True)
+    parser.add_argument("--ref", required=True, help="the reference netlist")
     parser.add_argument("--wall", type=int, required=True)
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--control-rule", choices=("on", "off"), default="on",
@@ -44,6 +60,10 @@ def main():
         for kind in sorted(refused):
             for line in kinds[kind]:
                 print(f"eq_job: refused: {line}", file=sys.stderr)
+        return 1
+    memories = memory_cells(args.ref)
+    if memories:
+        print(f"eq_job: refused: {memories} memory cells in {args.ref}", file=sys.stderr)
         return 1
     golden_x = "dont_care" if DONT_CARE_KINDS & kinds.keys() else "free"
 
