@@ -22,6 +22,30 @@ EQ_LIBS ?= $(SYNTH_LIBS)
 EQ_ROUTER_RULE ?= on
 EQ_NOC_RULE    ?= off
 
+# Prove one routed netlist against the RTL and check the reports: folder, top,
+# file lists, build name, control rule
+define pnr_eq
+	@test -f $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v \
+	  || { echo "pnr: no routed netlist of $(1) (make the layout first)"; exit 1; }
+	@rm -rf $(PNR_DIR)/$(1)/eq/in/ref.v $(PNR_DIR)/$(1)/eq/in/net.v $(PNR_DIR)/$(1)/eq/job.yaml $(PNR_DIR)/$(1)/eq/eq.log
+	@sed -i '/^eq_seconds /d' $(PNR_DIR)/$(1)/times.txt
+	@echo "pnr: $(1) equivalence of the routed netlist"
+	@gatesyn ref --top $(2) $(addprefix -F ,$(3)) $(addprefix -G ,$(PARAMS_$(4))) --ignore-assertions $(EQ_REF_OPTIONS) \
+	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -o $(PNR_DIR)/$(1)/eq/in/ref.v \
+	  > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$(1)/eq/ref.log; echo "pnr: $(1) reference failed"; exit 1; }
+	@cp $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/in/net.v
+	@$(PYTHON) tools/eq_job.py --top $(2) --clock clk_i --wall $(EQ_WALL_S) --threads $(EQ_THREADS) \
+	  --control-rule $(5) --libs "$(EQ_LIBS)" --findings $(PNR_DIR)/$(1)/eq/in/ref.findings --ref $(PNR_DIR)/$(1)/eq/in/ref.v \
+	  > $(PNR_DIR)/$(1)/eq/job.yaml
+	@cd $(PNR_DIR)/$(1)/eq && start=$$(date +%s); \
+	  eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
+	  echo "eq_seconds $$(( $$(date +%s) - start ))" >> ../times.txt; \
+	  tail -5 eq.log; \
+	  test $$status = 0 || { echo "pnr: $(1) equivalence failed with exit status $$status"; exit 1; }
+	@$(PYTHON) tools/pnr_report.py $(PNR_DIR)/$(1)
+endef
+
 # Run one layout design: folder, top, file lists, build name, kept modules,
 # control rule of the equivalence check
 define pnr_run
@@ -41,20 +65,7 @@ define pnr_run
 	    $(PNR_TARGET) > $(PNR_DIR)/$(1)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/$(1)/flow.log; echo "pnr: $(1) layout failed, log in $(PNR_DIR)/$(1)/flow.log"; exit 1; }; \
 	  echo "layout_seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$(1)/times.txt
-	@echo "pnr: $(1) equivalence of the routed netlist"
-	@gatesyn ref --top $(2) $(addprefix -F ,$(3)) $(addprefix -G ,$(PARAMS_$(4))) --ignore-assertions $(EQ_REF_OPTIONS) \
-	  --findings $(PNR_DIR)/$(1)/eq/in/ref.findings -o $(PNR_DIR)/$(1)/eq/in/ref.v \
-	  > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/$(1)/eq/ref.log; echo "pnr: $(1) reference failed"; exit 1; }
-	@cp $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v $(PNR_DIR)/$(1)/eq/in/net.v
-	@$(PYTHON) tools/eq_job.py --top $(2) --clock clk_i --wall $(EQ_WALL_S) --threads $(EQ_THREADS) \
-	  --control-rule $(6) --libs "$(EQ_LIBS)" --findings $(PNR_DIR)/$(1)/eq/in/ref.findings > $(PNR_DIR)/$(1)/eq/job.yaml
-	@cd $(PNR_DIR)/$(1)/eq && start=$$(date +%s); \
-	  eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
-	  echo "eq_seconds $$(( $$(date +%s) - start ))" >> ../times.txt; \
-	  tail -5 eq.log; \
-	  test $$status = 0 || { echo "pnr: $(1) equivalence failed with exit status $$status"; exit 1; }
-	@$(PYTHON) tools/pnr_report.py $(PNR_DIR)/$(1)
+	$(call pnr_eq,$(1),$(2),$(3),$(4),$(6))
 endef
 
 # The interface alone, and the AXI top at 2x2 with its routers and interfaces kept
@@ -65,26 +76,17 @@ EQ_NI_RULE    ?= on
 EQ_AXI_RULE   ?= off
 
 .PHONY: pnr pnr-router pnr-noc pnr-ni pnr-axi gate-test gate-xreset
+.PHONY: pnr-router-eq pnr-noc-eq pnr-ni-eq pnr-axi-eq
 
 # Synthesize apart from make synth, whose mesh keeps fewer modules
 pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_THREADS = $(PNR_CORES)
 pnr-router pnr-noc pnr-ni pnr-axi: SYNTH_DIR = $(PNR_DIR)/synth
 
-# The interface's ports are timed against a virtual clock that follows its
-# own tree. PNR_ALIGN_VIRTUAL_CLOCKS=1 alone did not reach the steps, so a hook
-# before each step sets it. The tree's skew limit is cut from laypnr's 10 % of
-# the period to 80 ps, because at 250 ps and more hold repair ran out of
-# buffers at the register files.
-PNR_FOLLOW_HOOK := $(abspath tools/pnr_follow.tcl)
-PNR_FOLLOW_STEPS := FLOORPLAN GLOBAL_PLACE DETAIL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
-pnr-ni: PNR_FLOW_ENV = $(foreach step,$(PNR_FOLLOW_STEPS),PRE_$(step)_TCL=$(PNR_FOLLOW_HOOK)) \
-  CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 80"
-
 # The macros are black boxes of the reference, compared at their pins
 pnr-ni pnr-axi: SYNTH_EXTRA_LIBS = $(SYNTH_MACRO_LIBS)
 pnr-ni pnr-axi: SYNTH_EXTRA_LEFS = $(SYNTH_MACRO_LEFS)
-pnr-ni pnr-axi: EQ_LIBS = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
-pnr-ni pnr-axi: EQ_REF_OPTIONS = $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --blackbox ,$(SYNTH_MACROS))
+pnr-ni pnr-axi pnr-ni-eq pnr-axi-eq: EQ_LIBS = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+pnr-ni pnr-axi pnr-ni-eq pnr-axi-eq: EQ_REF_OPTIONS = $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --blackbox ,$(SYNTH_MACROS))
 
 # One step after another, so that no more than PNR_CORES cores are in use
 pnr:
@@ -105,6 +107,19 @@ pnr-ni:
 
 pnr-axi:
 	$(call pnr_run,bk_axi_noc_2x2,bk_axi_noc,$(SYNTH_AXI_LISTS),$(PNR_AXI_BUILD),$(PNR_AXI_KEEP),$(EQ_AXI_RULE))
+
+# Prove a routed netlist again, with the layout of an earlier run
+pnr-router-eq:
+	$(call pnr_eq,bk_router,bk_router,$(ROUTER_LIST),default,$(EQ_ROUTER_RULE))
+
+pnr-noc-eq:
+	$(call pnr_eq,bk_noc_3x3,bk_noc,$(NOC_LIST),small,$(EQ_NOC_RULE))
+
+pnr-ni-eq:
+	$(call pnr_eq,bk_ni,bk_ni,$(SYNTH_AXI_LISTS),$(PNR_NI_BUILD),$(EQ_NI_RULE))
+
+pnr-axi-eq:
+	$(call pnr_eq,bk_axi_noc_2x2,bk_axi_noc,$(SYNTH_AXI_LISTS),$(PNR_AXI_BUILD),$(EQ_AXI_RULE))
 
 # Gate-level simulation of the mesh netlist from synthesis (the one laid out)
 # with the kit's cell models, from unknown values
