@@ -1003,20 +1003,31 @@ constraints.
 
 The interface sits between the tile and the tile ports of two routers, and
 each of these neighbours keeps 800 ps of the period for its own logic, as
-the tile ports of the mesh do. In the AXI top the constraints count the
-minimum of 100 ps from the ideal clock edge, as the mesh's do: it is the
-earliest arrival at the fast corner from a neighbour's clock tree and
-register.
+the tile ports of the mesh do. Both layouts count the port delays from the
+arrival of the clock at one register of the block's own tree, because every
+neighbour hangs on a balanced tree like it (``-reference_pin`` of the
+constraints). The reference is the boot flag ``req_opened_q`` in ``bk_ni``
+and the second stage of the reset synchronizer in ``bk_axi_noc``. Its
+arrival is taken at each corner with that corner's tree, so the fast corner
+is never judged against the slow tree. Before the tree is built, the
+reference register sees the ideal clock, and synthesis, which times with
+ideal clocks, reads the reference as the clock edge itself. The 100 ps
+minimum is the neighbour's register (20 ps) and a reserve of 80 ps for the
+skew between trees, and each layout holds its own tree's skew to 80 ps.
 
-The interface alone counts its port delays from a virtual clock whose
-latency the layout keeps equal to the arrival of the clock at the block's
-own registers, because every neighbour hangs on the same balanced tree. The
-100 ps minimum is then the neighbour's register and a reserve for the skew
-between trees. Some register-file data pins of the reorder RAM are fed from
-the response mesh's ejection port through a buffer alone, and against the
-ideal clock they missed hold by 116 ps at the slow corner (the tree reaches
-the macros after about 200 ps and their hold time is 50 ps), with hold
-repair stopped at its buffer limit.
+Two earlier settings failed. Counted from the ideal clock edge, the 100 ps
+minimum left hold at the inputs short by the whole tree. In the interface
+some register-file data pins of the reorder RAM, fed from the response
+mesh's ejection port through a buffer alone, then missed hold by 116 ps
+(the tree reaches the macros after about 200 ps at the slow corner and their
+hold time is 50 ps). In the AXI top hold repair put some 650 ps of buffers
+before the AW length decode, which then missed setup. A virtual clock with
+one latency that follows the tree judged the fast corner against the slow
+tree, and outputs of the interface missed hold by up to 52 ps at the fast
+corner. Separate ``-min`` and ``-max`` latencies of a virtual clock do not
+part the corners either. On a small netlist the layout's timer took them
+for the early and the late side of every check in both corners, so that a
+setup capture at an output took the ``-min`` value.
 
 Three paths are not timed, and the constraints give the reason beside each:
 
