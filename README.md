@@ -274,7 +274,7 @@ by `make pnr` with the settings in `syn/pnr/`:
 | `bk_router`, `FLIT_W` 256 | 53,197 | 6,641.0 | 54.0 % | 86.7 / 252.6 | 45.1 / 10.8 | 0 | 0 |
 | `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | 0 | 0 |
 | `bk_ni`, default, 32 register files | 91,809 | 10,464.4 | 48.8 % | 31.5 / 144.3 | 16.2 / -63.1 | 0 | 0 |
-| `bk_axi_noc`, 2x2 at `DATA_W` 64, 24 register files | 444,977 | 57,223.7 | 51.0 % | -62.6 / 254.8 | 38.5 / 5.7 | 0 | 0 |
+| `bk_axi_noc`, 2x2 at `DATA_W` 64, 24 register files | 410,422 | 54,006.0 | 48.3 % | 35.6 / 232.9 | 47.9 / -6.0 | 0 | 0 |
 
 The cell counts include tap cells and the buffers that the flow adds, but
 not fill. Most of those buffers pad hold on the input ports.
@@ -296,29 +296,43 @@ with the ideal port clock and the tree's default skew (about 250 ps), hold
 repair ran out of buffers and left -116 ps of hold at register-file pins,
 and a second such run met hold with some 40,000 buffers but missed setup by
 23.4 ps at the slow corner on an input path that those buffers lengthened.
-The AXI top's layout at 2x2 fails `make pnr-axi` on setup at the slow
-corner: -62.6 ps (total -314.5 ps), with hold, DRC and routing clean. Its
-ports keep the mesh's ideal port clock. The clock tree reaches the
-registers after up to 620 ps at the slow corner, so the 100 ps input minimum
-is padded by hold buffers, and on the worst path from `s_awlen_i` to the AW
-channel's decoded skid register (`u_req.u_aw.skid_decoded_q`) some 650 ps of
-those buffers come before the length decode, which then misses the capture.
-Registering the raw AW and AR fields before the decode would take that logic
-off the port path.
+The AXI top's layout at 2x2 fails `make pnr-axi` on hold at the fast
+corner: -6.0 ps (total -11.1 ps), with setup, DRC, routing and equivalence
+clean. The miss lies inside the block, from the ejection data register of a
+response-mesh router (`u_xbar_out.ej_data_q`) through one inverter to a
+write-data pin of the interface's reorder RAM, a register file with a hold
+time of 50 ps. It was met by 0.09 ps after the clock tree's hold repair, and
+routing took it below zero. A hold margin for the repair before routing
+should close it, and has not been tried. The ports count their delays from
+the clock at the reset synchronizer's second register, which follows the
+tree at each corner. The tree reaches the registers after 516 to 529 ps at
+the slow corner (skew 13 ps). Hold repair after the tree added 6,492
+buffers, where the worst ends before repair were output ports (`m_wdata_o`)
+and register-file data pins. The earlier run against the ideal clock edge missed setup by 62.6 ps,
+because some 650 ps of those buffers on `s_awlen_i` came before the AW
+length decode (`u_req.u_aw.skid_decoded_q`). That decode now meets setup,
+so `rtl/bk_ni_req_chan.sv` is unchanged. The worst setup path at the slow
+corner is now the APB feed-through from `paddr_i` to `pready_o`. The layout
+took 40 minutes on 3 cores, on a machine shared with other runs.
 
-The routed router and mesh netlists are proven equal to their RTL, and so
-is the interface's (eqcheck's control rule on, its 32 register files
-compared at their pins). The equivalence of the routed 2x2 AXI top has not
-run: its reference keeps the flop build of `bk_ram` (the 72 x 32 write-data
-buffer) as a memory, which the equivalence job refuses. The synthesized 3x3
-netlist passes `all_pairs` of the top-level testbench in gate-level
-simulation (`make gate-test`), and started from unknown values it leaves
-reset with every control output known (`make gate-xreset`). The synthesized
-2x2 netlist of the AXI top passes `axi_gate_random_2x2` of `dv/axi/tests.txt`
-(40 requests per master, 1,487 cycles, `make gate-axi-test`), and from
-unknown values it leaves reset with every control output known and answers
-APB reads of both meshes and all four interfaces (`make gate-axi-xreset`).
-These checks run inside `make pnr`.
+The routed router and mesh netlists are proven equal to their RTL, and so is
+the interface's (control rule of the equivalence checker on, its 32 register
+files compared at their pins). The routed 2x2 AXI top of `make pnr-axi` is
+proven equal to its RTL in 293 s on 3 threads by `make pnr-axi-eq`, the step
+that `make pnr-axi` runs after its layout and that can repeat the proof on
+an existing layout, with the control rule off as for the mesh and its 24
+register files compared at their pins. The flop build of `bk_ram` (the 72 x
+32 write-data buffer) is written as registers in the reference. The
+synthesized 3x3 netlist passes `all_pairs` of the top-level testbench in
+gate-level simulation (`make gate-test`), and started from unknown values it
+leaves reset with every control output known (`make gate-xreset`). The
+synthesized 2x2 netlist of the AXI top passes `axi_gate_random_2x2` of
+`dv/axi/tests.txt` (40 requests per master, 1,487 cycles, `make
+gate-axi-test`), and from unknown values it leaves reset with every control
+output known and answers APB reads of both meshes and all four interfaces
+(`make gate-axi-xreset`). These checks run inside `make pnr`. The
+synthesized 2x2 netlist changed with the port constraints of this layout,
+and the two AXI gate-level checks have not been run on it again.
 
 Synthesis at the slow ASAP7 corner against 480 MHz, measured by
 `make synth-router` and `make synth` (`synth-noc` and `synth-axi`) with the
