@@ -273,29 +273,33 @@ by `make pnr` with the settings in `syn/pnr/`:
 |---|---|---|---|---|---|---|---|
 | `bk_router`, `FLIT_W` 256 | 53,197 | 6,641.0 | 54.0 % | 86.7 / 252.6 | 45.1 / 10.8 | 0 | 0 |
 | `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | 0 | 0 |
-| `bk_ni`, default, 32 register files | 91,809 | 10,464.4 | 48.8 % | 31.5 / 144.3 | 16.2 / -63.1 | 0 | 0 |
-| `bk_axi_noc`, 2x2 at `DATA_W` 64, 24 register files | 410,422 | 54,006.0 | 48.3 % | 35.6 / 232.9 | 47.9 / -6.0 | 0 | 0 |
+| `bk_ni`, default, 32 register files | 74,175 | 8,898.4 | 44.3 % | 107.5 / 313.5 | 50.2 / 9.6 | 0 | 0 |
+| `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 410,422 | 54,006.0 | 48.3 % | 35.6 / 232.9 | 47.9 / -6.0 | 0 | 0 |
 
 The cell counts include tap cells and the buffers that the flow adds, but
-not fill. Most of those buffers pad hold on the input ports.
+not fill. In the router and the mesh most of those buffers pad hold on the
+input ports.
 The two timing exceptions of the mesh (the asynchronous reset input and the
 quasi-static router coordinates) are given with their reasons in
 `doc/microarchitecture.rst` (Timing and layout), and the three of the
 network interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing
 and layout).
 
-The interface's layout fails `make pnr-ni`: hold misses by 63.1 ps at the
-fast corner (total -78.2 ps), while setup, DRC, routing and equivalence pass.
-Its ports are timed against a virtual clock that follows the block's own
-tree, and its tree's skew is held to 80 ps. The virtual clock has one latency
-for both corners, so the fast corner's output ports are judged against the
-slow corner's tree: the misses are on output ports (`rsp_ej_tready_o` by
-52 ps, `m_wdata_o` bits by up to 13 ps) and by 1 ps at write-data pins of a
-register file, by a check of the routed design with placement wires. Two earlier settings failed too:
-with the ideal port clock and the tree's default skew (about 250 ps), hold
-repair ran out of buffers and left -116 ps of hold at register-file pins,
-and a second such run met hold with some 40,000 buffers but missed setup by
-23.4 ps at the slow corner on an input path that those buffers lengthened.
+The interface's layout passes `make pnr-ni`, equivalence included (layout
+278 s and proof 81 s on 3 cores). Its ports count their delays from the
+clock at the boot flag `req_opened_q`, which follows the tree at each
+corner, and its tree's skew is held to 80 ps (latency 242 to 309 ps at the
+slow corner, skew 67 ps). Hold repair after the tree added 6,116 buffers.
+The worst hold path at the fast corner runs between two registers of the
+isolation cause, and the worst setup path at the slow corner from
+`s_bready_i` into the reorder buffer. Three earlier settings failed. A
+virtual clock with one latency that followed the slow tree judged the fast
+corner's outputs against it and missed hold by 63.1 ps there
+(`rsp_ej_tready_o` by 52 ps). With the ideal port clock and the tree's
+default skew of about 250 ps, hold repair ran out of buffers and left
+-116 ps at register-file pins, and a second such run met hold with some
+40,000 buffers but missed setup by 23.4 ps on an input path that those
+buffers lengthened.
 The AXI top's layout at 2x2 fails `make pnr-axi` on hold at the fast
 corner: -6.0 ps (total -11.1 ps), with setup, DRC, routing and equivalence
 clean. The miss lies inside the block, from the ejection data register of a
@@ -320,7 +324,7 @@ the interface's (control rule of the equivalence checker on, its 32 register
 files compared at their pins). The routed 2x2 AXI top of `make pnr-axi` is
 proven equal to its RTL in 293 s on 3 threads by `make pnr-axi-eq`, the step
 that `make pnr-axi` runs after its layout and that can repeat the proof on
-an existing layout, with the control rule off as for the mesh and its 24
+an existing layout, with the control rule off as for the mesh and its 40
 register files compared at their pins. The flop build of `bk_ram` (the 72 x
 32 write-data buffer) is written as registers in the reference. The
 synthesized 3x3 netlist passes `all_pairs` of the top-level testbench in
@@ -438,7 +442,7 @@ read against the same rule:
 | Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
-| The interface's and the AXI top's layouts do not pass | `make pnr-ni` misses hold at the fast corner by 63.1 ps and `make pnr-axi` setup at the slow corner by 62.6 ps (Implementation), so `make pnr` stops at `pnr-ni`. The routed AXI top is not yet proven equal to its RTL, because the equivalence job refuses the flop RAM of its reference. The AXI gate-level checks pass when run alone. |
+| The AXI top's layout does not pass | `make pnr-axi` misses hold at the fast corner by 6.0 ps inside the block, at a register-file data pin of an interface's reorder RAM (Implementation), so `make pnr` stops there. `make pnr-ni` passes. The AXI gate-level checks have not been run on the netlist synthesized with the present port constraints. |
 | No coverage or proofs of the interface | `make coverage` and `make formal` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
 | Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
 | `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
