@@ -335,8 +335,11 @@ synthesized 2x2 netlist of the AXI top passes `axi_gate_random_2x2` of
 gate-axi-test`), and from unknown values it leaves reset with every control
 output known and answers APB reads of both meshes and all four interfaces
 (`make gate-axi-xreset`). These checks run inside `make pnr`. The
-synthesized 2x2 netlist changed with the port constraints of this layout,
-and the two AXI gate-level checks have not been run on it again.
+synthesized 2x2 netlist changed with the port constraints of this layout. On
+the new netlist `make gate-axi-xreset` passes (508 cycles checked after
+reset), and `make gate-axi-test` fails to compile, because the AXI testbench
+now reads `u_req_mesh` and `u_rsp_mesh` inside the design by hierarchical
+names, which the netlist flattens.
 
 Synthesis at the slow ASAP7 corner against 480 MHz, measured by
 `make synth-router` and `make synth` (`synth-noc` and `synth-axi`) with the
@@ -442,7 +445,7 @@ read against the same rule:
 | Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
 | Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
-| The AXI top's layout does not pass | `make pnr-axi` misses hold at the fast corner by 6.0 ps inside the block, at a register-file data pin of an interface's reorder RAM (Implementation), so `make pnr` stops there. `make pnr-ni` passes. The AXI gate-level checks have not been run on the netlist synthesized with the present port constraints. |
+| The AXI top's layout does not pass | `make pnr-axi` misses hold at the fast corner by 6.0 ps inside the block, at a register-file data pin of an interface's reorder RAM (Implementation), so `make pnr` stops there. `make pnr-ni` passes. `make gate-axi-test` does not compile on the netlist, because the AXI testbench reads the meshes inside the design by hierarchical names. |
 | No coverage or proofs of the interface | `make coverage` and `make formal` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
 | Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
 | `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
