@@ -33,10 +33,8 @@ traversal), and body flits follow at one per cycle. Credits return one cycle
 after a pop and may be spent in the cycle they arrive, so a FIFO depth of four
 carries back-to-back worms at full link rate.
 
-The mesh `bk_noc` is release 1.0. The AXI4 network interface and the
-two-mesh top `bk_axi_noc` (below) are new. They pass their tests and are
-synthesized and laid out (Implementation), but they are not part of a
-release yet: their coverage and proofs have not been run.
+Release 1.1 adds the AXI4 network interface and the two-mesh top
+`bk_axi_noc` (below) to the mesh `bk_noc` of release 1.0.
 
 ```
    tile (x,y): AXI4 master            AXI4 slave
@@ -61,11 +59,12 @@ release yet: their coverage and proofs have not been run.
    retirement sequencer bk_retire_seq
 ```
 
-## Features of the mesh (release 1.0)
+## Features of the mesh
 
 - Full mesh `bk_noc`: per-tile AXI4-Stream injection and ejection, error
   responses, harvest fuse, retire request and acknowledge, a registered
-  per-tile status output (disabled, paused), and one APB4 port.
+  per-tile status output (disabled, paused, and busy while the ingress holds
+  a beat or an error response), and one APB4 port.
 - Router pipeline with the static route computed at FIFO write, output
   selection that prefers an output no other worm holds, then more downstream
   credit, then an LFSR bit, with the choice frozen after eight waiting cycles,
@@ -112,7 +111,7 @@ release yet: their coverage and proofs have not been run.
   aborts, epoch phases, error codes, APB errors, window accesses, counter
   clear and freeze, joins, cuts, region types and ring positions.
 
-## Features of the AXI4 network interface
+## Features of the AXI4 network interface (release 1.1)
 
 - `bk_axi_noc`: a request mesh and a response mesh of the same size and fault
   set, one `bk_ni` per tile, harvest to both meshes, one APB4 port reaching
@@ -135,8 +134,13 @@ release yet: their coverage and proofs have not been run.
   for same-ID requests to one destination.
 - Initiator timeouts with a prescaler, slot generations and owed-completion
   counts, so that a late completion is never taken for a newer transaction,
-  a dead-destination list with clear and release, and target timeouts with
-  isolation of a slave that stops answering.
+  and a dead-destination list with clear and release. A release waits until
+  no refusal to its destination can still come, also from the request mesh's
+  ingress, and a release that the queue of four cannot take ends with
+  `PSLVERR` and is counted.
+- Target timeouts counted from the slave's handshake of each request, so a
+  healthy slave is never timed out by queueing in front of it, and isolation
+  of a slave that holds a `READY` low or stops answering.
 - `bk_ram`, a 1R1W RAM wrapper: flops up to 4,096 bits and ASAP7
   register-file macros above, with behavioural models of the macros.
 
@@ -162,10 +166,12 @@ runs six targets:
 | `make lint` | Verible format check of every SystemVerilog file, Verilator `-Wall` and slang on the 3x3 64-bit build, the default 12x8 256-bit build, a 3x3 build without run-time retirement, one router, and the AXI top at 3x3 (`DATA_W` 64, `FLIT_W` 72) and at the default. Waivers with their reasons are in `lint/` and the Makefile. |
 | `make elab` | Synthesis lint of the three mesh builds and the two AXI top builds: no latch, loop, undriven or multiply driven net. |
 | `make test` | The reference-model tests and proofs, the register header check, the simulation tests of `dv/tests.txt` (mesh unit and top-level tests and the network interface's unit tests: directed and random on fixed seeds, backpressure, errors, reset under traffic, random initial state, assertions on, measured targets), and those of `dv/axi/tests.txt` on the AXI top. |
-| `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over `dv/coverage/tests.txt`, on the default, static-bead and no-retire builds. It fails below 90 % of lines or branches and on a missed cover point that is not listed with its reason. |
-| `make formal` | The SymbiYosys proofs of `dv/formal`. A failed, undecided or timed-out proof fails. |
-| `make mutants` | The 60 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), 30 in the mesh and 30 in the network interface, each applied to a copy of the RTL and run against its test. |
+| `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over `dv/coverage/tests.txt`, on the default, static-bead and no-retire mesh builds and the AXI top at 4x4. It fails below 90 % of lines or branches in the mesh, in the network interface or in the AXI top, and on a missed cover point that is not listed with its reason. |
+| `make formal` | The SymbiYosys proofs of `dv/formal`, of the mesh's units and of the interface's reorder buffer, target and retirement sequencer. A failed, undecided or timed-out proof fails. |
+| `make mutants` | The 61 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), 30 in the mesh and 31 in the network interface, each applied to a copy of the RTL and run against its test, or proven equivalent to the RTL. |
 
+`make ci` starts the default AXI lint, the tests and the proofs together, so
+that the long ones overlap, and runs coverage and the mutants after them.
 `.ci/run` installs what these need and calls `make ci`. `make format`
 formats the SystemVerilog in place. Outside CI, `make model` runs the Murphi
 models of the network interface's protocol (the package `rumur` must be
@@ -176,12 +182,21 @@ default AXI top, `make synth-router` one router, and `make pnr` lays out one
 router, a 3x3 mesh, one network interface and the AXI top at 2x2 with the
 equivalence and gate-level checks.
 
-`make ci` holds 136 reference-model tests and 5 exhaustive model proofs, the
-register header check, 175 simulation tests of `dv/tests.txt` (166 pass, and
-9 throughput measurements of the mesh are known issues), 38 tests of the AXI
-top, 47 coverage tests, 15 proofs and 60 mutants. `.ci/run` took 2,863 s on a
-clean clone with an empty home folder on an 8-core machine, closing with
-`ci: 464 passed, 0 failed`.
+`make ci` holds the reference-model tests and exhaustive model proofs, the
+register header check, 221 simulation tests of `dv/tests.txt` and
+`dv/axi/tests.txt` (212 pass, and 9 throughput measurements of the mesh are
+known issues), 76 coverage tests, 20 proofs and 61 mutants. A run of
+`.ci/run` on a clean clone with an empty home folder, on the 8-core build
+machine with a layout job on three of its cores beside it, passed lint,
+synthesis lint, the tests and the proofs in 41 minutes and then failed
+`make coverage` after 23 minutes, on two cover points of the interface's
+register window that no test of the coverage list reached. After
+`axi_release_refused` joined that list, `make coverage` (1,214 s) and
+`make mutants` (318 s) were run again side by side on a clean clone and
+passed. The whole of `make ci` therefore takes about 70 minutes on that
+machine, above the 40 aimed at (Known issues). The tests and proofs of
+`make ci` now run at a lower priority than lint, which was not yet in the
+measured run.
 
 ## Measured results
 
@@ -247,21 +262,24 @@ At the default `FLIT_W` of 288 a write chunk of 16 beats is a packet of 17
 flits, so the request link carries at most 0.94 write beats per cycle; at
 `FLIT_W` 64 it is 19 flits and at most 0.842, below the target.
 
-The protocol models, run by `make model` on one core each of the 8-core
-build machine, with the other cores busy except for `ni_message_refusals`
-and `ni_message_local`, which ran alone:
+The protocol models, run by `make model`, one core each. The figures with
+a star come from a run on the 8-core build machine with the other cores
+busy; the others are from a later run beside other jobs, in which
+`ni_message_refusals` and `ni_pick` ran past their 300 s (Known issues):
 
 | Model | What it checks | States | Time |
 |---|---|---|---|
-| `ni_message_refusals` | Message model: one initiator, two targets and a reordering mesh, with initiator timeouts, generations, refusals, release and the dead list | 3,646,958 | 189 s |
-| `ni_message_local` | The same without refusals, with local answers of undecoded addresses | 718,500 | 30 s |
-| `ni_message_target` | Target slots, target timeouts, slaves that stall or never answer, isolation | 370,936 | 20 s |
-| `ni_message_order` | Per-ID order with 3 slots and 4 requests | 622,072 | 33 s |
-| `ni_message_n5` | Witness of finding N5, must fail its witness invariant | 330,703 | 11 s (fails as expected) |
-| `ni_pick` | Cycle model of the slot pipelines as first planned | 1,335,813 | 172 s |
-| `ni_pick_rtl` | The same pipelines as the RTL picks, during delivery with a mask | 2,005,173 | 243 s |
-| `ni_pick_head`, `ni_pick_tag`, `ni_pick_rtl_nomask` | Witnesses of cases PICK-1, CE2 and the missing mask, each must fail | 14,463, 252,466, 9,138 | under 23 s (fail as expected) |
-| `ni_retire` | Retirement over the two meshes with a neighbour disabled and requests in flight | 413,046 | 12 s |
+| `ni_message_refusals` | Message model: one initiator, two targets and a reordering mesh, with initiator timeouts, generations, refusals, release and the dead list | 3,646,958 | 189 s * |
+| `ni_message_local` | The same without refusals, with local answers of undecoded addresses | 718,500 | 109 s |
+| `ni_message_ingress` | Refusals and release behind the request mesh's ingress register stage of two requests, with the release waiting for its busy bit | 123,711 | 8 s |
+| `ni_message_ce4` | The same without the wait for the busy bit, must fail (case CE4) | 1,494 | 0.1 s (fails as expected) |
+| `ni_message_target` | Target slots, target timers from the slave's handshake, slaves that stall or never answer, isolation | 416,132 | 36 s |
+| `ni_message_order` | Per-ID order with 3 slots and 4 requests | 622,072 | 50 s |
+| `ni_message_n5` | Witness of finding N5, must fail its witness invariant | 330,703 | 12 s (fails as expected) |
+| `ni_pick` | Cycle model of the slot pipelines as first planned | 1,335,813 | 172 s * |
+| `ni_pick_rtl` | The same pipelines as the RTL picks, during delivery with a mask | 2,005,173 | 296 s |
+| `ni_pick_head`, `ni_pick_tag`, `ni_pick_rtl_nomask` | Witnesses of cases PICK-1, CE2 and the missing mask, each must fail | 14,463, 252,466, 9,138 | under 33 s (fail as expected) |
+| `ni_retire` | Retirement over the two meshes with a neighbour disabled and requests in flight | 413,046 | 16 s |
 
 ## Implementation
 
@@ -369,15 +387,24 @@ cells) took 3 minutes and 1.9 GB, measured before the reorder RAM moved to
 
 ## Verification closure
 
-The figures of this section are those of the mesh. The network interface is
-not yet part of `make coverage` and `make formal`, and it has not been
-synthesized or laid out. Its planted faults are in `make mutants` (below).
+`make coverage` measured, over 76 tests on the default, static-bead and
+no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64, `FLIT_W` 72),
+with one line excluded (the unreachable default of the retirement
+sequencer's state case, `dv/coverage/exclusions.txt`):
 
-`make coverage` measured 96.5 % of the RTL's lines (963 of 998) and 98.0 %
-of its branches (533 of 544) over 47 tests on the default, static-bead and
-no-retire builds, with no line excluded, and 70 of 73 cover points hit. The
-three misses are listed with their reasons (`dv/coverage/known_misses.txt`).
-The figures per build are in `doc/verification.rst` (Coverage).
+| Group | Lines | Branches |
+|---|---|---|
+| Mesh | 96.5 % (970 of 1,005) | 98.7 % (543 of 550) |
+| Network interface | 98.3 % (647 of 658) | 98.7 % (543 of 550) |
+| AXI top (`bk_axi_noc`) | 100 % (23 of 23) | 100 % (8 of 8) |
+| All RTL | 97.3 % (1,640 of 1,686) | 98.7 % (1,094 of 1,108) |
+
+Of the 115 cover points 107 are hit. The eight misses are listed with their reasons in
+`dv/coverage/known_misses.txt` and under Known issues. The figures per build
+and the cover points are in `doc/verification.rst` (Coverage). The cover
+point of a detour entry on an extension node is now reached by
+`route_extension_fb5` and `route_extension_fb8`, whose extensions end on
+another region's ring.
 
 `make formal` proves, on the units at small sizes (`dv/formal/README.rst`):
 credit conservation at depths 2 and 4, worm contiguity at depth 2, the
@@ -389,23 +416,30 @@ bit free (100 cycles) and the six rectangles that cut the mesh (136 cycles,
 through the cut decision), and on 4x5 with a west-edge region between two
 others (612 cycles, the end of formation); delivery of one packet on a 3x3
 mesh without faults (25 cycles), with the centre tile harvested (31 cycles)
-and with one free harvested tile (14 cycles). The formal properties also run
-as concurrent assertions bound into every mesh test of `make test`.
-`make formal-long` takes the two-tile, free-input and cut proofs and each
-single harvested tile of the delivery proof deeper.
+and with one free harvested tile (14 cycles). For the network interface it
+proves per-ID order toward the master and exactly one answer per transaction
+of the reorder buffer with four slots and a free response stream (bounded:
+13 cycles with two slots in use, two answers of each, and 9 cycles with all
+four), that the target offers a read-data packet only after the slave's last
+beat and a B packet only after the slave's B and keeps `RREADY` high
+(unbounded), and the step order of the retirement sequencer on 2x2 tiles
+(unbounded). The 20 proofs passed in 1,294 s at four jobs beside the tests
+in `make ci`. The formal properties also run as concurrent assertions bound
+into every mesh test, the interface's unit tests and every AXI top test of
+`make test`. `make formal-long` takes the two-tile, free-input and cut proofs
+and each single harvested tile of the delivery proof deeper.
 
-The 30 planted faults of the mesh in `dv/mutants/mutants.tsv` (deliberate
-test bugs, 15 in control logic, spread over all seven units) run in
-`make mutants`: 27 are caught by their test, 2 are waived as equivalent with
-the reason in the table, and M25 is proven equivalent to the original by
-`dv/mutants/equiv.py`, which holds as its invariant that every phase change
-clears the root's map step counter. No mutant of the mesh survives.
-
-The 30 planted faults of the network interface (M37 to M66, 15 in control
-logic, drawn by `dv/mutants/draw.py` over its five units and written to the
-table before any of them ran) also run in `make mutants`: 27 are caught by
-their test, and three survive and are listed with their reasons (Known
-issues).
+`dv/mutants/mutants.tsv` holds 61 planted faults (deliberate test bugs),
+drawn by `dv/mutants/draw.py` and written to the table before they ran.
+Of the 30 in the mesh (15 in control logic, over all seven units), 27 are
+caught by their test, 2 are waived as equivalent with the reason in the
+table, and M25 is proven equivalent to the original by `dv/mutants/equiv.py`.
+Of the 31 in the network interface (M37 to M67, 15 of the first 30 in
+control logic, and M67, which removes the release's wait for the ingress
+busy bit and is caught by `axi_ce4_release_ingress`), 28 are caught by their
+test and M51, M57 and M59 are proven equivalent by `dv/mutants/equiv.py`,
+by induction on the unit concerned. No mutant survives. `make mutants` ran the 61 rows in 318 s, closing with
+`61 passed, 0 failed`.
 
 ## Known issues
 
@@ -428,25 +462,25 @@ flit, and none hangs a block whose tiles keep the rules of the specification.
 | Router window accesses during the map phase | They wait through the whole map phase, and APB has no time-out. |
 | Epoch tables of the testbench | The testbench takes the requests that join an epoch at the first read of `EPOCH` in that epoch, while the block takes those that are high as the pause command passes. No test raises a request between the two, and one that did would fail on a missing table. |
 | Deadlock tests show delivery, not the hang | With the shadow join undone, flows built from the model's ring ran 200 rounds without a hang, so the shadow tests could not have shown the deadlock that the model finds. |
-| Coverage gaps | The bead controller's own testbench does not compile in the coverage simulator, so the abort cover point is reached only in `make test` and the bead proof. Two detour cover points of the route testbench are not reached, one of them for a reason not yet found (`dv/coverage/known_misses.txt`). |
+| Coverage gaps of the mesh | The bead controller's own testbench does not compile in the coverage simulator, so the abort cover point is reached only in `make test` and the bead proof. The FB-9 detour cover point cannot be reached on any mesh, for the reason given in `dv/coverage/known_misses.txt`. |
 | Equivalence of the routed mesh | It is proven with the checker's control rule off, because with the rule on the proof is undecided on the reset synchronizer, so glitches on the mesh's reset tree are not checked. The router is proven with the rule on. |
 | Hold padding | Most of the buffers that the layout adds pad hold on input ports, whose minimum delay of 100 ps is shorter than the clock tree. |
 
-The network interface and the AXI top are not released. Their known issues,
-read against the same rule:
+The network interface and the AXI top of release 1.1 have these known
+issues, read against the same rule. None of them loses, duplicates or
+corrupts a transaction, and none hangs a block whose masters, slaves and
+software keep the rules of the specification.
 
 | Item | Reason |
 |---|---|
-| A refusal can arrive after a release | The release of a destination waits until the interface's injection port holds no packet, the request mesh's ingress of the tile is not paused and no refusal echo waits (doc/ni.rst, Timeouts). A head that the ingress has taken into its register but not yet checked, because the local input port has no credit, is not visible to the interface. Its refusal can come after the release, find nothing owed (an assertion fires in simulation), and after one more timeout of that slot in the same generation be taken for a newer transaction's completion. This is a possible data corruption, found by reading the design, not by a test. The fix needs a signal from the mesh's ingress. |
+| Synthesis estimate of the default AXI top | It misses the clock by 34 ps inside the router, from the region unit's sideband register to the sideband output (`make synth`). The router's own layout meets the clock. |
 | Owed completions of a retired tile | A slot of a retired tile whose timed-out transaction still owes completions stays out of use, because the answers to the tile are refused by the response mesh. Software releases them on the retired tile's own interface (doc/ni.rst, Timeouts). Until it does, the retired tile's master can run out of slots and wait. |
-| A fifth pending release is ignored | Four releases of different destinations can wait at once. A fifth is dropped, with an assertion in simulation. Software reads `STATE[2]` before it writes one. |
-| Target timeouts count from intake | A request that waits in a healthy target behind a full table, or behind the backlog of a response mesh that an epoch paused, counts toward `TGT_TIMEOUT`. A timeout shorter than that wait answers healthy requests with `SLVERR`. The tests choose their timeouts and loads so that healthy targets do not time out, and the specification states how long the timeout must be. |
 | Write bandwidth at `FLIT_W` 64 | Three header flits limit one initiator's writes to 0.842 beats per cycle, below the 0.85 target. The target is met at the default and at `FLIT_W` 72. |
-| Models near their time limit | `ni_pick_rtl` runs in about 240 to 280 s and `ni_message_refusals` in about 190 s of the 300 s that `make model` allows. On a loaded machine they can end as a time-out, which fails. |
-| Models leave parts out | Each Murphi model is cut down to run within five minutes; `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, and a chunk of one flit in the RTL pick model). |
-| Expected disabled sets in the AXI tests | The AXI testbench predicts the disabled tiles with the two formation rules only, without the partition and join rules, so its fault patterns avoid both. |
 | The AXI top's layout does not pass | `make pnr-axi` misses hold at the fast corner by 6.0 ps inside the block, at a register-file data pin of an interface's reorder RAM (Implementation), so `make pnr` stops there. `make pnr-ni` passes. `make gate-axi-test` does not compile on the netlist, because the AXI testbench reads the meshes inside the design by hierarchical names. |
-| No coverage or proofs of the interface | `make coverage` and `make formal` do not take the network interface yet. The Verilator lint of the AXI top at the default size takes about 11 minutes and 8 GB. |
-| Three planted faults of the interface survive | M51 (`bk_ni_req_wr.sv`, the register that keeps a stopped write packet discarded) is caught by no test, and whether it is equivalent has not been decided. M57 and M59 are equivalent by reading (a select one bit wider than the assignment that truncates it, and the reset value of a register that only an assertion reads after loading it), not proven. `make mutants` lists the three as survivors. |
-| `.ci/run` takes 48 minutes | Above the 40 minutes aimed at. Most of the growth is the Verilator lint of the AXI top at the default size, which took 1,162 s of wall time (261 s of processor time) while the tests ran beside it, and the 38 tests of the AXI top. |
-
+| Models near their time limit | On a machine loaded by other jobs, `ni_message_refusals` (386 s) and `ni_pick` ran past the 300 s that `make model` allows and failed; alone they take about 190 s and 170 s, and `ni_pick_rtl` about 250 to 300 s. |
+| Models leave parts out | Each Murphi model is cut down to run within five minutes, and `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, reads of one chunk behind the ingress stage, and a chunk of one flit in the RTL pick model). The message model has no clock, so it cannot tell a target timer started at intake from one started at the handshake for a request that waits and is then taken; the directed tests `axi_tgt_timer_queue` and `axi_tgt_timer_epoch` and the target unit test cover that rule. |
+| The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
+| No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
+| Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
+| `make ci` takes about 70 minutes | Above the 40 minutes aimed at, measured in parts on the 8-core build machine with a layout job beside it (Running the checks). The Verilator lint of the AXI top at the default size takes 845 s of processor time and 8.6 GB, since its RAMs are tiles of 64-word register-file models (3,072 at the default), and it got a fraction of a core while the tests ran, so it ended 10 minutes after them; the tests and proofs now run at a lower priority, which was not measured in a full run. Coverage takes 20 to 23 minutes, most of it in building the coverage models of the AXI top and of the 5x5 mesh. The mesh and AXI lists run in one pool with the longest tests first, and the proofs beside them. |
+| Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
