@@ -128,7 +128,7 @@ Ports of bk_noc
      - Retirement acknowledge, level, low until reset once raised.
    * - ``tile_status_o``
      - out
-     - per tile x 2
+     - per tile x 3
      - ``tile_status_t``, all three bits from registers. Bit 0 ``disabled``:
        the tile is disabled in this mesh (harvested, retired, sacrificed or
        absorbed), the state that the ``STATUS`` register of its router window
@@ -635,7 +635,8 @@ ignored. Accesses to the global window complete with no wait state.
    * - ``paddr_i[19:18]``
      - Window
    * - 0
-     - Global window, offset ``paddr_i[11:0]``, with ``paddr_i[17:12]`` zero
+     - Global window, offset ``paddr_i[11:0]``, with ``paddr_i[17:12]`` zero,
+       otherwise the access ends with ``pslverr_o``
    * - 1
      - Router windows, router ``x = paddr_i[13:10]``, ``y = paddr_i[17:14]``,
        offset ``paddr_i[9:0]``

@@ -199,15 +199,15 @@ Acceptance
 ~~~~~~~~~~
 
 The interface takes AW and AR requests, and W beats in AW order. It takes a W
-beat only for an AW that it has accepted. A request handshake only fills an
-input register of two entries per channel, so a request can be taken before
-it has a slot. A request needs a free slot (below) to go further,
-and a read also needs, for each chunk before the chunk is sent, a free
-read-data block. A write chunk is sent once its last W beat is held in one of
-the ``W_BLOCKS`` write-data blocks, and the block is freed as its packet
-leaves. Reads and writes are sent by separate engines, so a write whose W
-beats the master holds back never delays a read (the master may, for example,
-wait for a read's data before it writes).
+beat only for an AW that it has accepted. A request handshake only fills the
+channel's input stages, which hold three requests (two input registers and the
+ordering check), so a request can be taken before it has a slot. A request
+needs a free slot (below) to go further, and a read also needs, for each chunk
+before the chunk is sent, a free read-data block. A write chunk is sent once
+its last W beat is held in one of the ``W_BLOCKS`` write-data blocks, and the
+block is freed as its packet leaves. Reads and writes are sent by separate
+engines, so a write whose W beats the master holds back never delays a read
+(the master may, for example, wait for a read's data before it writes).
 
 A request waits at its channel while an older transaction of the same channel
 that still holds its slot has the same ID and the same destination tile, and
@@ -358,14 +358,16 @@ with zero data. The slot stays in use until the slave answers, and that late
 answer is taken and dropped. A slave answer always pairs with the oldest
 outstanding slot of its channel and extended ID, answered or not, so the
 slave's own order decides which request an answer belongs to.
-``TGT_TIMEOUT`` 0 turns the timeout off, and the count holds while the tile is
-paused in the response mesh. The bounds of the initiator timer apply with
-``TGT_TIMEOUT`` in place of ``INIT_TIMEOUT``. A request that waits inside the
-target (behind a full table, for a staging block, behind older requests, or
-for ``AWREADY``, ``WREADY`` or ``ARREADY``) does not count toward its timeout,
-so a healthy slave whose answers take less than ``TGT_TIMEOUT`` ticks is never
-answered ``SLVERR``, however long its requests queue. That wait is bounded by
-the isolation triggers below.
+``TGT_TIMEOUT`` 0 turns the timeout and isolation off, so a slave that stops
+answering then holds its requests in the request mesh and any epoch in its
+drain. The count holds while the tile is paused in the response mesh. The
+bounds of the initiator timer apply with ``TGT_TIMEOUT`` in place of
+``INIT_TIMEOUT``. A request that waits inside the target (behind a full
+table, for a staging block, behind older requests, or for ``AWREADY``,
+``WREADY`` or ``ARREADY``) does not count toward its timeout, so a healthy
+slave whose answers take less than ``TGT_TIMEOUT`` ticks is never answered
+``SLVERR``, however long its requests queue. That wait is bounded by the
+isolation triggers below.
 
 The target enters isolation when its slave holds ``AWREADY``, ``WREADY`` or
 ``ARREADY`` low against a valid transfer for ``TGT_TIMEOUT`` ticks, or when no
@@ -401,8 +403,9 @@ Afterwards the top runs one retirement at a time, lowest tile index first:
 2. It waits until the epoch has ended at every tile and the interface of
    every newly disabled tile has drained: its target has answered every
    request it took, and no chunk that its initiator sent while the tile was
-   still enabled in the request mesh is owed a completion. Chunks sent later
-   are refused at the tile's own ingress, so a master that keeps issuing
+   still enabled in the request mesh is owed a completion (chunks of
+   transactions that have timed out are not counted). Chunks sent later are
+   refused at the tile's own ingress, so a master that keeps issuing
    requests cannot hold the retirement off (case RETIRE-1).
 3. It raises the request on the response mesh and waits for its acknowledge.
    Both meshes have then seen the same faults, so their disabled sets are
@@ -431,8 +434,9 @@ interface specification.
      - Response mesh, likewise
    * - 2
      - Interface of tile ``x = paddr_i[13:10]``, ``y = paddr_i[17:14]``,
-       offset ``paddr_i[9:0]``, with ``paddr_i[19:18]`` zero. A tile outside
-       the mesh ends the access with ``pslverr_o``.
+       offset ``paddr_i[9:0]``, with ``paddr_i[19:18]`` zero, otherwise the
+       access ends with ``pslverr_o``. A tile outside the mesh ends the access
+       with ``pslverr_o``.
    * - 3
      - Unmapped, ``pslverr_o``
 
@@ -462,7 +466,7 @@ with ``pslverr_o``. Writes take all four bytes.
      - ``TGT_TIMEOUT``
      - RW
      - 0
-     - [15:0] target timeout in ticks, 0 off
+     - [15:0] target timeout in ticks, 0 off, isolation included
    * - 0x00C
      - ``PRESCALE``
      - RW
@@ -497,7 +501,8 @@ with ``pslverr_o``. Writes take all four bytes.
      - RW1C
      - 0
      - [0] initiator timeout, [1] target timeout, [2] isolation entered, [3]
-       dead list overflow, [4] late completion dropped
+       dead list overflow, [4] late completion or late slave answer dropped
+       (an event that ``LATE_DROPS`` counts)
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -511,12 +516,14 @@ with ``pslverr_o``. Writes take all four bytes.
      - [0] initiator idle (no slot holds a transaction), [1] target idle
        (every request taken has been answered), [2] a release is waiting,
        [3] drained (no chunk sent while the tile was enabled in the request
-       mesh is owed a completion)
+       mesh is owed a completion, and chunks of transactions that have timed
+       out are not counted)
    * - 0x040
      - ``REQUESTS``
      - RW
      - 0
-     - AW and AR requests accepted from the master
+     - AW and AR requests accepted from the master, counted as each takes its
+       slot
    * - 0x044
      - ``RESPONSES``
      - RW
@@ -547,7 +554,8 @@ with ``pslverr_o``. Writes take all four bytes.
      - ``ISOLATED_REQS``
      - RW
      - 0
-     - Requests answered in isolation
+     - Request packets (chunks) answered ``SLVERR`` in isolation without a
+       slot
    * - 0x05C
      - ``RELEASE_REFUSALS``
      - RW
@@ -593,6 +601,15 @@ Ordering where requests meet
      - Round robin.
    * - A completion and a timeout of one slot in one cycle
      - The completion is taken and the timeout waits.
+   * - A counter written in the cycle of its event
+     - The write clears it and the event counts after it, so it reads 1.
+   * - An ``IRQ_STATUS`` bit written with a one in the cycle of its event
+     - It stays set.
+   * - An ``ISOLATION`` write that ends isolation in the cycle of a trigger
+     - The target stays isolated.
+   * - ``DEAD_CLEAR`` in the cycle of a new dead-list entry
+     - The clear acts first, then the destination is entered. An overflow in
+       the cycle of a write that clears the overflow bit leaves it set.
 
 Performance
 -----------
