@@ -284,8 +284,10 @@ Allocation
 
 One request is allocated per cycle. AR and AW alternate when both are ready
 (``prefer_write_q``), and the choice is made without the free slots, which
-arrive late from the slot table. The lowest free slot is taken. A write is
-ready only while its engine's queue has room. At allocation the request is
+arrive late from the slot table. The lowest free slot is taken. A read or a
+write is ready only while its engine's queue has room. The read queue can
+fill, because a stopped read keeps its entry until the engine reaches it. At
+allocation the request is
 compared with the dead list. A request that does not decode, or whose
 destination is listed, is allocated as a local answer with no chunks. The
 request's attributes are written into per-slot copies in ``bk_ni_req``,
@@ -299,9 +301,14 @@ entries) and works on one read at a time. For each chunk it first reserves
 one reorder block, then builds the chunk's header from the slot copies and
 moves it into an output register, which cuts it into ``H`` flits. A chunk of
 a non-modifiable INCR burst after the first waits until ``slot_done`` equals
-its index. A stopped read steps through its remaining chunks without sending
-them, and ``bk_ni_rob`` grants their reservations at once without recording a
-block. A head not yet offered when its slot stops is discarded.
+its index. A read leaves the engine in the first cycle its slot shows
+stopped, with its remaining chunks neither reserved nor sent. A reservation
+on offer in that cycle is granted at once by ``bk_ni_rob``, which records no
+block for a stopped slot. A read whose slot stops while it waits in the queue
+is marked in its entry (``queue_stop_q``) and leaves the queue without
+becoming the current read, because its slot may meanwhile have been answered,
+freed and taken again. A head not yet offered when its slot stops is
+discarded.
 
 Write engine and write-data buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,7 +880,9 @@ cycle use registered copies instead of ``$past``, as in the mesh.
    * - ``bk_ni_req_rd``
      - Packet stable until taken, reservation stable until granted and only
        for a busy slot, chunk in range, queue bound, no head of a stopped
-       slot, read packet length
+       slot, read packet length, no reservation, chunk or head for a read
+       whose slot has been idle since its allocation, no queued read freed
+       without a stop
    * - ``bk_ni_req_wr``
      - Packet stable, packet length against its header, header beats against
        the block, ``WLAST`` on the burst's last beat, no W beat without an

@@ -1264,7 +1264,9 @@ of the packet format's ceiling of 16/19 instead.
      - Chunk split and chunk addresses of every INCR length, FIXED, WRAP and
        exclusive bursts whole, local answers in ID order, the ordering rule
        (waits and go-aheads), chunk pacing of non-modifiable bursts, a W held
-       behind the master's read, stopped transactions, random traffic, reset
+       behind the master's read, stopped transactions (also a read timed
+       out in the engine's queue whose slot is freed and taken again before
+       the engine reaches it), random traffic, reset
        in traffic, every packet against the reference, zero-load latency from
        AR and from the last W beat, and W bandwidth
    * - ``ni_rob``, ``ni_rob_small``

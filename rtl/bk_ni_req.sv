@@ -300,11 +300,12 @@ module bk_ni_req
   // Allocate one request per cycle, AR and AW by turns. The channel is picked
   // without the free slots, which arrive late from the slot table.
   logic [ENGINES-1:0] ready;
+  logic               read_room;
   logic               write_room;
   logic               prefer_write_q;
   logic               pick;
 
-  assign ready[READ]  = req_valid[READ] && !req_blocked[READ];
+  assign ready[READ]  = req_valid[READ] && !req_blocked[READ] && read_room;
   assign ready[WRITE] = req_valid[WRITE] && !req_blocked[WRITE] && write_room;
   assign pick         = ready[WRITE] && (!ready[READ] || prefer_write_q);
   assign take[WRITE]  = pick && any_free;
@@ -444,6 +445,7 @@ module bk_ni_req
     .rst_ni           (rst_ni),
     .push_i           (take[READ] && !alloc_local_o),
     .push_slot_i      (alloc_slot_o),
+    .push_room_o      (read_room),
     .slot_busy_i      (slot_busy_i),
     .slot_stop_i      (slot_stop_i),
     .slot_done_i      (slot_done_i),

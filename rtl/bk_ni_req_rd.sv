@@ -13,6 +13,7 @@ module bk_ni_req_rd
   // Allocated reads in AR order
   input  logic                                  push_i,
   input  logic [         SLOT_W-1:0]            push_slot_i,
+  output logic                                  push_room_o,
   // Slot table of bk_ni_rob
   input  logic [       NI_SLOTS-1:0]            slot_busy_i,
   input  logic [       NI_SLOTS-1:0]            slot_stop_i,
@@ -48,18 +49,19 @@ module bk_ni_req_rd
 
   // Reads waiting for the engine
   logic [       NI_SLOTS-1:0][SLOT_W-1:0] queue_q;
+  logic [       NI_SLOTS-1:0]             queue_stop_q;
   logic [     SLOT_IDX_W-1:0]             wr_ptr_q;
   logic [     SLOT_IDX_W-1:0]             rd_ptr_q;
   logic [        COUNT_W-1:0]             count_q;
   logic                                   enqueue;
   logic                                   dequeue;
+  logic                                   head_stopped;
 
   // Current read
   logic                                   cur_valid_q;
   logic [         SLOT_W-1:0]             cur_slot_q;
   logic [        CHUNK_W-1:0]             chunk_q;
   logic                                   reserved_q;
-  logic                                   stop_q;
   logic [     SLOT_IDX_W-1:0]             cur_index;
   logic                                   granted;
   logic                                   have;
@@ -93,21 +95,28 @@ module bk_ni_req_rd
   assign cur_index = cur_slot_q[SLOT_IDX_W-1:0];
   assign granted = rsv_valid_o && rsv_ready_i;
   assign have = reserved_q || granted;
-  assign stopped = stop_q || slot_stop_i[cur_index];
+  assign stopped = slot_stop_i[cur_index];
   assign rule3_ok    = !look_rule3_i || chunk_q == '0 ||
       slot_done_i[cur_index] == (CHUNK_W + 1)'(chunk_q);
   assign last_chunk = (CHUNK_W + 1)'(chunk_q) == look_chunks_i - (CHUNK_W + 1)'(1);
 
-  // A stopped read walks through its remaining chunks without sending them.
-  // The response side grants their reservations at once without a block.
-  assign advance = cur_valid_q && have && (stopped || (rule3_ok && out_free));
+  // A read leaves the engine in the first cycle its slot shows stopped, with
+  // its remaining chunks neither reserved nor sent. A reservation on offer in
+  // that cycle is granted at once by the response side, which records no
+  // block for a stopped slot. The slot stays stopped until its answer has
+  // left, so the current read never outlives its slot.
+  assign advance = cur_valid_q && (stopped || (have && rule3_ok && out_free));
   assign send = advance && !stopped;
 
-  // Take the next read from the queue, or straight from the allocation
-  assign load_job = !cur_valid_q || (advance && last_chunk);
+  // Take the next read from the queue, or straight from the allocation. A
+  // queued read whose slot stopped while it waited may have been answered,
+  // and its slot freed and taken again: it leaves the queue without becoming
+  // the current read.
+  assign load_job = !cur_valid_q || (advance && (last_chunk || stopped));
   assign next_job = count_q != '0 || push_i;
   assign dequeue = load_job && count_q != '0;
   assign enqueue = push_i && !(load_job && count_q == '0);
+  assign head_stopped = count_q != '0 && queue_stop_q[rd_ptr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,22 +124,34 @@ module bk_ni_req_rd
       cur_slot_q  <= '0;
       chunk_q     <= '0;
       reserved_q  <= 1'b0;
-      stop_q      <= 1'b0;
     end else begin
       if (load_job) begin
-        cur_valid_q <= next_job;
+        cur_valid_q <= next_job && !head_stopped;
         cur_slot_q  <= (count_q != '0) ? queue_q[rd_ptr_q] : push_slot_i;
         chunk_q     <= '0;
         reserved_q  <= 1'b0;
-        stop_q      <= 1'b0;
+      end else if (advance) begin
+        chunk_q    <= chunk_q + CHUNK_W'(1);
+        reserved_q <= 1'b0;
       end else begin
-        if (advance) begin
-          chunk_q    <= chunk_q + CHUNK_W'(1);
-          reserved_q <= 1'b0;
+        reserved_q <= have;
+      end
+    end
+  end
+
+  // Stop a queued read once its slot stops. The slot is answered and freed
+  // only after it has shown stopped for a cycle, so the mark is kept before
+  // the slot can be taken again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_stop_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < NI_SLOTS; entry++) begin
+        if (enqueue && SLOT_IDX_W'(entry) == wr_ptr_q) begin
+          queue_stop_q[entry] <= 1'b0;
         end else begin
-          reserved_q <= have;
+          queue_stop_q[entry] <= queue_stop_q[entry] || slot_stop_i[queue_q[entry][SLOT_IDX_W-1:0]];
         end
-        stop_q <= stopped;
       end
     end
   end
@@ -160,6 +181,10 @@ module bk_ni_req_rd
       queue_q[wr_ptr_q] <= push_slot_i;
     end
   end
+
+  // A stopped read keeps its entry until the engine reaches it, while its
+  // slot may be freed and taken by a new read, so the queue can fill
+  assign push_room_o       = 32'(count_q) < NI_SLOTS;
 
   assign look_slot_o       = cur_slot_q;
   assign look_chunk_o      = chunk_q;
@@ -280,5 +305,61 @@ module bk_ni_req_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_tvalid_o |->
       32'(out_len) == HEAD_FLITS && 32'(out_flit_q) < HEAD_FLITS)
   else $error("bk_ni_req_rd: read packet of length %0d, %0d header flits", out_len, HEAD_FLITS);
+
+  // Follow, for the checks only, whether the slot of each queued, current and
+  // output read has been idle since the read was allocated. Such a slot no
+  // longer holds that read, whatever its generation.
+  logic [NI_SLOTS-1:0] queue_gone_q;
+  logic                cur_gone_q;
+  logic                out_gone_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_gone_q <= '0;
+      cur_gone_q   <= 1'b0;
+      out_gone_q   <= 1'b0;
+    end else begin
+      for (int unsigned entry = 0; entry < NI_SLOTS; entry++) begin
+        if (enqueue && SLOT_IDX_W'(entry) == wr_ptr_q) begin
+          queue_gone_q[entry] <= 1'b0;
+        end else begin
+          queue_gone_q[entry] <= queue_gone_q[entry] ||
+              !slot_busy_i[queue_q[entry][SLOT_IDX_W-1:0]];
+        end
+      end
+      if (load_job) begin
+        cur_gone_q <= count_q != '0 && (queue_gone_q[rd_ptr_q] ||
+            !slot_busy_i[queue_q[rd_ptr_q][SLOT_IDX_W-1:0]]);
+      end else begin
+        cur_gone_q <= cur_gone_q || !slot_busy_i[cur_index];
+      end
+      if (send) begin
+        out_gone_q <= cur_gone_q || !slot_busy_i[cur_index];
+      end else begin
+        out_gone_q <= out_gone_q || !slot_busy_i[out_slot_q[SLOT_IDX_W-1:0]];
+      end
+    end
+  end
+
+  a_queue_gone_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dequeue |->
+      queue_stop_q[rd_ptr_q] || !queue_gone_q[rd_ptr_q])
+  else $error("bk_ni_req_rd: queued read of slot %0d freed without a stop", queue_q[rd_ptr_q]);
+
+  a_rsv_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsv_valid_o |->
+      !cur_gone_q && slot_busy_i[cur_index])
+  else $error("bk_ni_req_rd: reservation for slot %0d, which no longer holds the read", cur_slot_q);
+
+  a_send_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send |->
+      !cur_gone_q && slot_busy_i[cur_index] && !slot_stop_i[cur_index])
+  else $error("bk_ni_req_rd: chunk of slot %0d, which no longer holds a live read", cur_slot_q);
+
+  a_head_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_go |->
+      !out_gone_q && slot_busy_i[out_slot_q[SLOT_IDX_W-1:0]] &&
+      !slot_stop_i[out_slot_q[SLOT_IDX_W-1:0]])
+  else $error("bk_ni_req_rd: head of slot %0d, which no longer holds a live read", out_slot_q);
 
 endmodule

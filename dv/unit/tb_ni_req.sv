@@ -551,7 +551,9 @@ module tb_ni_req;
     for (int stream = 0; stream < 2; stream++) begin
       pkt_tready[stream] = chance(pkt_ready_pct[stream]);
     end
-    rsv_ready = blocks_used < ROB_BLOCKS && chance(rsv_pct);
+    // Like bk_ni_rob, grant a reservation for a stopped slot at once
+    rsv_ready = (blocks_used < ROB_BLOCKS && chance(rsv_pct)) ||
+        (rsv_valid && 32'(rsv_slot) < NI_SLOTS && live[rsv_slot] && stop[rsv_slot]);
 
     for (int slot = 0; slot < NI_SLOTS; slot++) begin
       slot_busy[slot] = live[slot];
@@ -586,9 +588,9 @@ module tb_ni_req;
   function automatic bit slot_answered(int slot);
     txn_c txn;
     txn = holder[slot];
-    if (txn.local_answer) return 1'b1;
+    if (txn.local_answer || stop[slot]) return 1'b1;
     if (txn.kind == KIND_READ && txn.rsv != txn.chunks) return 1'b0;
-    return stop[slot] || done[slot] == txn.chunks;
+    return done[slot] == txn.chunks;
   endfunction
 
   task automatic update_model();
@@ -641,8 +643,10 @@ module tb_ni_req;
           txn.released++;
         end
       end
+      // The error answer of a stopped read takes a cycle a beat on R
       if (free_at[slot] < 0 && slot_answered(slot)) begin
         free_at[slot] = cycle + pick(free_min, free_max);
+        if (stop[slot] && txn.kind == KIND_READ) free_at[slot] += txn.len + 1;
       end
       if (free_at[slot] >= 0 && free_at[slot] <= cycle) begin
         txn = holder[slot];
@@ -665,6 +669,16 @@ module tb_ni_req;
           done[index] < holder[index].chunks) begin
         stop_slot(index);
       end
+    end
+  endtask
+
+  // Drop from the reservation order the stopped reads that the engine left
+  // before the read it now reserves for
+  task automatic skip_stopped(int slot);
+    while (rsv_order.size() != 0 && rsv_order[0].stopped &&
+           (rsv_order[0].slot != slot || holder[slot] != rsv_order[0])) begin
+      void'(rsv_order.pop_front());
+      rsv_next_chunk = 0;
     end
   endtask
 
@@ -859,7 +873,22 @@ module tb_ni_req;
       end
     end
 
-    // Reservations in AR order, one chunk at a time
+    // Reservations in AR order, one chunk at a time, and only for a read that
+    // still holds its slot. A stopped read may leave before all its chunks are
+    // reserved.
+    if (rsv_valid) begin
+      if (32'(rsv_slot) >= NI_SLOTS || !live[rsv_slot] || holder[rsv_slot] == null ||
+          holder[rsv_slot].kind != KIND_READ || holder[rsv_slot].local_answer) begin
+        fail($sformatf(
+             "reservation for slot %0d chunk %0d, which holds no read in the mesh",
+             rsv_slot,
+             rsv_chunk
+             ));
+      end
+    end
+    if (rsv_active || rsv_valid) begin
+      skip_stopped(rsv_valid ? int'(rsv_slot) : int'(rsv_active_slot));
+    end
     if (rsv_active) begin
       if (rsv_order.size() == 0 || 32'(rsv_active_slot) != rsv_order[0].slot) begin
         fail($sformatf("reservation of slot %0d shown active out of order", rsv_active_slot));
@@ -876,7 +905,8 @@ module tb_ni_req;
         end
         txn.rsv_cycle[rsv_next_chunk] = cycle;
         txn.rsv++;
-        blocks_used++;
+        if (32'(rsv_slot) < NI_SLOTS && stop[rsv_slot]) txn.released++;
+        else blocks_used++;
         rsv_next_chunk++;
         if (rsv_next_chunk == txn.chunks) begin
           void'(rsv_order.pop_front());
@@ -1025,10 +1055,6 @@ module tb_ni_req;
       end
       if (txn.local_answer || txn.stopped) begin
         if (txn.local_answer && txn.sent != 0) fail("local answer sent a chunk");
-        if (txn.kind == KIND_READ && !txn.local_answer && txn.rsv != txn.chunks) begin
-          fail($sformatf(
-               "stopped read %0d reserved %0d of %0d blocks", txn.serial, txn.rsv, txn.chunks));
-        end
       end else if (txn.received != txn.chunks) begin
         fail($sformatf(
              "request %0d: %0d of %0d chunks arrived", txn.serial, txn.received, txn.chunks));
@@ -1501,6 +1527,68 @@ module tb_ni_req;
     end_scenario();
   endtask
 
+  // A read that times out while it waits in the engine's queue is answered,
+  // and its slot is freed and taken again, by a write and then by a read,
+  // before the engine reaches it. The engine must leave it without a
+  // reservation or a chunk (network interface specification, Timeouts).
+  task automatic test_stale_read();
+    txn_c        long_read;
+    txn_c        stale;
+    txn_c        write;
+    txn_c        read;
+    txn_c        taker;
+    bit          allocated;
+    int unsigned waited;
+    begin_scenario("stale_read");
+    for (int round = 0; round < 2; round++) begin
+      // Hold the engine on a 16-chunk read that gets no block for now
+      rsv_pct   = 0;
+      long_read = make_txn(KIND_READ, 1, tile_addr('{y: 4'd0, x: 4'd1}, 64'h0), 255, 3);
+      issue(long_read);
+      wait_allocated(long_read, 50, allocated);
+      stale = make_txn(KIND_READ, 2, tile_addr('{y: 4'd1, x: 4'd1}, 64'h40), 0, 3);
+      issue(stale);
+      wait_allocated(stale, 50, allocated);
+      if (!allocated) fail("queued read never allocated");
+      run(3);
+      if (long_read.rsv != 0 || stale.rsv != 0) fail("engine not held on the long read");
+
+      // Time the queued read out and free its slot once its answer has left
+      stop_slot(stale.slot);
+      waited = 0;
+      while (!stale.freed && waited < 200) begin
+        step();
+        waited++;
+      end
+      if (!stale.freed) fail("timed-out read never freed");
+
+      // Take the slot again: a write and a read, or a read alone
+      write = make_txn(KIND_WRITE, 5, tile_addr('{y: 4'd1, x: 4'd0}, 64'h80), 0, 3);
+      read  = make_txn(KIND_READ, 4, tile_addr('{y: 4'd1, x: 4'd0}, 64'hC0), 0, 3);
+      taker = (round == 0) ? write : read;
+      if (round == 0) issue(write);
+      issue(read);
+      wait_allocated(taker, 50, allocated);
+      if (!allocated || taker.slot != stale.slot) begin
+        fail($sformatf("slot %0d of the timed-out read not taken again", stale.slot));
+      end
+      run(5);
+
+      // Let the engine through the long read to the stale entry
+      rsv_pct = 100;
+      finish(4000);
+      if (stale.rsv != 0 || stale.sent != 0) begin
+        fail($sformatf(
+             "timed-out queued read got %0d reservations and sent %0d chunks", stale.rsv, stale.sent
+             ));
+      end
+      if (read.received != read.chunks || long_read.received != long_read.chunks) begin
+        fail("reads after the timed-out one not sent");
+      end
+    end
+    end_scenario();
+  endtask
+
   task automatic random_traffic(int unsigned count, int unsigned ids, int unsigned pages,
                                 int unsigned tiles);
     for (int index = 0; index < count; index++) begin
@@ -1595,6 +1683,7 @@ module tb_ni_req;
     test_order();
     test_rule3();
     test_w_later();
+    test_stale_read();
     test_stop();
     test_random();
     test_reset();
