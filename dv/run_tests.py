@@ -5,7 +5,9 @@ import argparse
 import collections
 import concurrent.futures
 import hashlib
+import math
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -28,6 +30,9 @@ DEFAULT_FILES = ["dv/tb/tb_noc.f"]
 DEFAULT_TOP = "tb_noc"
 DEFAULT_SIZE = (4, 4)
 FLAGS = ("random-init",)
+SHORTFALL = re.compile(r"SHORTFALL (\S+) (\S+) measured (\S+) target (\S+)")
+MESSAGE_PREFIXES = ("ERROR", "FATAL", "%Error", "%Fatal")
+COMPILE_ERROR = re.compile(r"\S+: error: ")
 
 
 class Test:
@@ -215,9 +220,8 @@ def command_of(test, build_dir, table, regions=None, windows=None, epochs=None, 
 def run_test(test, build, table, regions, windows, epochs, sets, default_timeout):
     """Run one test; return (outcome, reason, seconds, log path).
 
-    The outcome is "pass", "fail" for a test that ran and failed, or "broken" for a missing
-    tool, a crash, a time-out or a run that ended without a verdict. A known-issue mark
-    excuses only "fail".
+    The outcome is "pass", "shortfall" for a clean run whose only fault is a figure below its
+    target, or "fail". A known-issue mark excuses only "shortfall".
     """
     build_dir = os.path.join(build, test.name)
     os.makedirs(build_dir, exist_ok=True)
@@ -233,32 +237,75 @@ def run_test(test, build, table, regions, windows, epochs, sets, default_timeout
             process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
         except OSError as error:
-            return "broken", f"cannot start the simulator: {error}", 0.0, log_path
+            return "fail", f"cannot start the simulator: {error}", 0.0, log_path
         try:
             status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "broken", f"time-out after {timeout:.0f} s", time.monotonic() - started, log_path
+            return "fail", f"time-out after {timeout:.0f} s", time.monotonic() - started, log_path
     seconds = time.monotonic() - started
 
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = [line.rstrip("\n") for line in log]
-    passed_line = f"PASS {test.test_plusarg}" in (line.strip() for line in lines)
+    outcome, reason = verdict_of(test, status, lines)
+    return outcome, reason, seconds, log_path
+
+
+def verdict_of(test, status, lines):
+    """Classify a finished run from its exit status and log; return (outcome, reason)."""
+    name = test.test_plusarg
+    stripped = [line.strip() for line in lines[2:]]
+    compile_errors = [line for line in stripped if COMPILE_ERROR.match(line)]
+    messages = [line for line in stripped if line.startswith(MESSAGE_PREFIXES)]
+    shortfalls = [line for line in stripped if SHORTFALL.fullmatch(line)]
+    passed = f"PASS {name}" in stripped
+    missed = any(line == f"MISSED {name}" or line.startswith(f"MISSED {name} (")
+                 for line in stripped)
+
+    # Anything but a clean run fails, marked or not
     if status < 0:
-        return "broken", f"crashed with signal {-status}", seconds, log_path
-    if status == 1:
-        return "fail", f"exit status 1: {first_error(lines)}", seconds, log_path
+        return "fail", f"crashed with signal {-status}"
+    if compile_errors:
+        return "fail", f"did not compile: {compile_errors[0][:200]}"
     if status != 0:
-        return "broken", f"exit status {status}: {first_error(lines)}", seconds, log_path
-    if not passed_line:
-        return "broken", f"no PASS line: {first_error(lines)}", seconds, log_path
-    return "pass", "", seconds, log_path
+        return "fail", f"exit status {status}: {first_error(lines)}"
+    if messages:
+        return "fail", f"{len(messages)} error messages, first: {messages[0][:200]}"
+    if passed and missed:
+        return "fail", f"both PASS and MISSED verdicts for {name}"
+
+    # Sort a clean run by its verdict and shortfall lines
+    if passed and not shortfalls:
+        return "pass", ""
+    if passed:
+        return "fail", f"PASS verdict with a shortfall line: {shortfalls[0][:200]}"
+    unmeasured = [line for line in shortfalls if not finite_figures(line)]
+    if unmeasured:
+        return "fail", f"shortfall without a measured figure: {unmeasured[0][:200]}"
+    if missed and shortfalls:
+        figures = ", ".join(shortfall_text(line) for line in shortfalls)
+        return "shortfall", f"below target: {figures}"
+    if missed:
+        return "fail", f"MISSED verdict without a shortfall line for {name}"
+    return "fail", f"no PASS line: {first_error(lines)}"
+
+
+def finite_figures(line):
+    try:
+        return all(math.isfinite(float(word)) for word in SHORTFALL.fullmatch(line).groups()[2:])
+    except ValueError:
+        return False
+
+
+def shortfall_text(line):
+    _, figure, measured, target = SHORTFALL.fullmatch(line).groups()
+    return f"{figure} {measured} (target {target})"
 
 
 def first_error(lines):
     for line in lines:
-        if line.startswith(("ERROR", "FAIL", "%Error", "Error")) or ": error" in line.lower():
+        if line.startswith(MESSAGE_PREFIXES + ("FAIL", "Error")) or ": error" in line.lower():
             return line.strip()[:200]
     return lines[-1].strip()[:200] if lines else "empty log"
 
@@ -336,12 +383,19 @@ def main(argv=None):
         with lock:
             done[0] += 1
             result, reason, seconds, log_path = outcome
-            word = {"pass": "PASS", "fail": "KNOWN" if test.known_issue else "FAIL"}.get(
-                result, "FAIL")
+            if result == "shortfall" and test.known_issue:
+                word = "KNOWN"
+            else:
+                word = "PASS" if result == "pass" else "FAIL"
             print(f"[{done[0]}/{len(tests)}] {word} {test.name}  {seconds:.1f} s  seed {test.seed}",
                   flush=True)
-            if result != "pass":
+            if result == "pass" and test.known_issue:
+                print("    met its figure, the known-issue mark can go", flush=True)
+            elif word == "FAIL" and test.known_issue:
+                print(f"    the mark excuses only a missed figure: {reason}", flush=True)
+            elif result != "pass":
                 print(f"    {reason}", flush=True)
+            if result != "pass":
                 print(f"    log: {os.path.relpath(log_path, ROOT)}", flush=True)
         return outcome
 
@@ -352,21 +406,28 @@ def main(argv=None):
         for future in concurrent.futures.as_completed(futures):
             results[futures[future].name] = future.result()
 
-    passed = failed = 0
-    known = []
+    passed = failed = known = 0
+    marked = [test for test in tests if test.known_issue]
     for test in tests:
         result = results[test.name][0]
-        if test.known_issue and result != "broken":
-            known.append((test, result == "pass"))
-        elif result == "pass":
+        if result == "pass":
             passed += 1
+        elif result == "shortfall" and test.known_issue:
+            known += 1
         else:
             failed += 1
-    if known:
+    if marked:
         print("known issues:")
-        for test, ok in known:
-            state = "passed, the mark can go" if ok else "failed"
+        for test in marked:
+            result, reason = results[test.name][:2]
+            if result == "pass":
+                state = "passed, the mark can go"
+            elif result == "shortfall":
+                state = f"known, {reason}"
+            else:
+                state = "FAILED beyond its mark"
             print(f"  {test.name}: {state} ({test.known_issue})")
+    print(f"{known} known issues, counted neither as passed nor as failed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not tests else 0
 

@@ -112,6 +112,7 @@ module tb_perf
   logic            [TILES-1:0] enabled;
   int unsigned                 enabled_list       [    $];
   int unsigned                 errors;
+  int unsigned                 shortfalls;
   longint unsigned             watchdog;
 
   packet_t                     source_queue       [TILES]        [$];
@@ -423,11 +424,23 @@ module tb_perf
     tb_pattern_pkg::print_map(pattern);
   endtask
 
+  // Report a missed target on a line of its own rather than by $error, so that a known-issue mark
+  // can excuse the missed figure and nothing else
   task automatic report(string name, real value, string unit, real target, bit met);
     string verdict;
+    if (value != value || value > 1.0e300 || value < -1.0e300) begin
+      $error("%s measured %s %s, not a number", name, fixed3(value), unit);
+      errors++;
+      return;
+    end
     if (met) verdict = "met";
     else verdict = "MISSED";
     $display("MEASURED %s %s %s target %s %s", name, fixed3(value), unit, fixed3(target), verdict);
+    if (!met) begin
+      $display("SHORTFALL %s %s measured %s target %s", test_name, name, fixed3(value), fixed3(
+               target));
+      shortfalls++;
+    end
   endtask
 
   task automatic finish_test();
@@ -435,8 +448,9 @@ module tb_perf
       $error("%0d packets were accepted but not delivered", pending.num());
       errors++;
     end
-    if (errors == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, errors);
+    if (errors != 0) $display("FAIL %s (%0d errors)", test_name, errors);
+    else if (shortfalls != 0) $display("MISSED %s (%0d below target)", test_name, shortfalls);
+    else $display("PASS %s", test_name);
     $finish;
   endtask
 
@@ -483,10 +497,6 @@ module tb_perf
     $display("line_rate: %0d flits ejected and %0d accepted (%s flit/cycle) in %0d cycles",
              ejected_in_window, injected_in_window, fixed3(injected_rate), window);
     report($sformatf("line_rate_depth%0d", FIFO_DEPTH), rate, "flit/cycle", target, rate >= target);
-    if (rate < target) begin
-      $error("line rate %s flit/cycle is below %s", fixed3(rate), fixed3(target));
-      errors++;
-    end
     wait_drained(20, 2000);
   endtask
 
@@ -762,10 +772,6 @@ module tb_perf
     // Report the peak of the sweep
     if (has_target) begin
       report(figure, peak, "flit/node/cycle", target, peak >= target);
-      if (peak < target) begin
-        $error("%s %s flit/node/cycle is below %s", figure, fixed3(peak), fixed3(target));
-        errors++;
-      end
     end else begin
       $display("MEASURED %s %s flit/node/cycle figure", figure, fixed3(peak));
     end
@@ -783,6 +789,7 @@ module tb_perf
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
+    shortfalls = 0;
     next_id = 1;
     window_start = '1;
     window_end = '1;
