@@ -606,7 +606,10 @@ Intake
 A stopped write whose burst has started toward the slave is completed with
 beats whose strobes and data are zero, as ``WREADY`` allows. Its beats still
 queued behind the one on offer are cleared to zero as well, and the beat on
-offer stays as it is.
+offer stays as it is. As isolation begins, the queued beats of the burst on
+offer that follow the offered beat are also cleared, even when the packet of
+that write has already been taken in full. Beats of a later burst keep their
+data unless that write is stopped.
 
 Each entry of the W queue also holds the slot of its write, so the handshake
 of a beat with ``WLAST`` names the slot whose last W beat the slave has taken.
@@ -918,7 +921,8 @@ cycle use registered copies instead of ``$past``, as in the mesh.
    * - ``bk_ni_tgt_in``
      - W stable, write packet length against its burst, W in AW order, head
        for this tile, packet end after the header of a read, a slot for every
-       request taken
+       request taken, no strobes after the offered beat of a burst under way
+       as isolation begins
    * - ``bk_ni_tgt_pack``
      - Response stable until taken, FIFO room, one grant per pick, kept
        beats within the chunk

@@ -1294,7 +1294,8 @@ of the packet format's ceiling of 16/19 instead.
      - Every AR, AW, W beat and response packet against the reference,
        random and extreme R interleaving, a slave that never answers, a full
        table, ``WREADY`` stuck mid-burst (released later or not),
-       ``ARREADY`` and ``AWREADY`` held low, timers held in a pause, reset in
+       ``WREADY`` held at each beat of an 8-beat write until isolation with
+       the strobes of every later beat checked, ``ARREADY`` and ``AWREADY`` held low, timers held in a pause, reset in
        traffic, zero-load latency and read and write bandwidth
    * - ``ram_sizes``
      - ``bk_ram`` at 13 sizes, flop and macro builds, with random reads and

@@ -186,17 +186,39 @@ module bk_ni_tgt_in
   assign w_stop_o      = intake_q == INTAKE_DATA && isolated_i;
   assign w_stop_slot_o = intake_slot_q;
 
-  // Empty the stopped write's queued beats behind the one at the port, which
-  // must stay as offered. Only the newest entries can be that write's beats.
+  // Empty the queued beats behind the one at the port, which must stay as
+  // offered: those of the stopped write, always the newest entries, and as
+  // isolation begins those of the burst under way at the port, whose packet
+  // may already have been taken in full.
+  logic                   isolated_q;
+  logic                   iso_begin;
   logic [QUEUE_DEPTH-1:0] wq_empty;
+  logic [QUEUE_DEPTH-1:0] wq_port_burst;
   logic [     BEAT_W-1:0] stop_beats;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      isolated_q <= 1'b0;
+    end else begin
+      isolated_q <= isolated_i;
+    end
+  end
+
+  assign iso_begin  = isolated_i && !isolated_q;
   assign stop_beats = w_valid_i && w_slot_i == intake_slot_q ? w_beat_q : '0;
+
+  // Mark the queued beats of the burst at the port
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      wq_port_burst[i] = i < 32'(wq_count_q) && (wq_last_q & QUEUE_DEPTH'((1 << i) - 1)) == '0;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      wq_empty[i] = w_stop_o && i > 0 && i < 32'(wq_count_q)
-          && i + 32'(stop_beats) >= 32'(wq_count_q);
+      wq_empty[i] = i > 0 && i < 32'(wq_count_q)
+          && ((w_stop_o && i + 32'(stop_beats) >= 32'(wq_count_q))
+              || (iso_begin && wq_port_burst[i]));
     end
   end
 
@@ -275,12 +297,45 @@ module bk_ni_tgt_in
     past_wlast_q <= m_wlast_o;
   end
 
+  // Follow the burst at the W port for the isolation check. A burst is under
+  // way at isolation once a beat of it has been offered, and every beat after
+  // the one offered as isolation begins must leave without strobes.
+  logic w_open_q;
+  logic iso_keep_q;
+  logic iso_due_q;
+  logic iso_keep;
+  logic iso_due;
+
+  assign iso_keep = iso_keep_q || (iso_begin && m_wvalid_o && !iso_due_q);
+  assign iso_due  = iso_due_q || (iso_begin && w_open_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_open_q   <= 1'b0;
+      iso_keep_q <= 1'b0;
+      iso_due_q  <= 1'b0;
+    end else begin
+      if (w_pop) begin
+        w_open_q  <= !m_wlast_o;
+        iso_due_q <= (iso_due || iso_keep) && !m_wlast_o;
+      end else begin
+        iso_due_q <= iso_due;
+      end
+      iso_keep_q <= iso_keep && !w_pop;
+    end
+  end
+
   // Assertions
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_wvalid_o && !m_wready_i |=> m_wvalid_o && m_wdata_o === past_wdata_q
                                && m_wstrb_o === past_wstrb_q && m_wlast_o === past_wlast_q)
   else $error("bk_ni_tgt_in: W beat withdrawn or changed before WREADY");
+
+  a_w_zero_in_isolation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_pop && iso_due && !iso_keep |-> m_wstrb_o == '0)
+  else $error("bk_ni_tgt_in: W beat with strobes after isolation began within its burst");
 
   a_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_real |-> req_ej_tlast_i == w_last)

@@ -75,6 +75,8 @@ module tb_ni_tgt;
     int unsigned              w_count;
     bit                       w_zero;
     bit                       w_done;
+    strb_t                    w_strb_seen  [$];
+    int unsigned              w_cycle_seen [$];
     bit                       slave_done;
     int unsigned              done_cycle;
     int unsigned              answer_cycle;
@@ -664,6 +666,8 @@ module tb_ni_tgt;
           end else if (m_wdata !== r.wdata[b] || m_wstrb !== r.wstrb[b]) begin
             fail($sformatf("W beat %0d of request %0d: data or strobes differ", b, r.number));
           end
+          r.w_strb_seen.push_back(m_wstrb);
+          r.w_cycle_seen.push_back(cycle);
           if (m_wlast !== (b == r.beats - 1)) begin
             fail($sformatf(
                  "WLAST %0d on beat %0d of %0d, request %0d", m_wlast, b, r.beats, r.number));
@@ -1540,6 +1544,58 @@ module tb_ni_tgt;
     end
   endtask
 
+  // WREADY held low with one beat of an 8-beat write offered until isolation,
+  // with a write of one or two beats behind it. The offered beat keeps its
+  // data and every later beat of its burst leaves without strobes.
+  task automatic test_wready_offered(int unsigned stall_beat, int unsigned next_beats);
+    request_c    stuck;
+    request_c    next;
+    int unsigned begin_cycle;
+    defaults();
+    start($sformatf("WREADY low at beat %0d of 8, %0d-beat write behind", stall_beat, next_beats));
+    timeout_setup(3);
+    w_zero_allowed = 1'b1;
+    w_stall_after  = stall_beat;
+    stuck          = write_of(8, tile(4, 2), 1);
+    foreach (stuck.wstrb[b]) stuck.wstrb[b] = '1;
+    next = write_of(next_beats, tile(4, 2), 2);
+    send(stuck);
+    send(next);
+    begin_cycle = cycle;
+    while (isolate_pulses == 0 && cycle - begin_cycle < 1000) @(posedge clk);
+    @(posedge clk);
+    if (isolate_pulses != 1 || first_cause != ISO_WREADY) begin
+      fail($sformatf("%0d isolation pulses, first cause %0d", isolate_pulses, first_cause));
+    end
+    if (!m_wvalid || stuck.w_count != stall_beat) begin
+      fail($sformatf("W valid %0d with %0d beats taken as isolation began", m_wvalid, stuck.w_count
+           ));
+    end
+
+    // Take the rest of both bursts
+    w_stalled     = 1'b0;
+    w_stall_after = -1;
+    drain(2000);
+    if (!stuck.w_done) fail("stalled burst not finished");
+    if (stuck.w_strb_seen[stall_beat] != '1) fail("offered W beat lost its strobes");
+    for (int b = stall_beat + 1; b < stuck.w_strb_seen.size(); b++) begin
+      if (stuck.w_strb_seen[b] != '0) begin
+        fail($sformatf(
+             "W beat %0d of request %0d at cycle %0d: WSTRB %h, expected 0",
+             b,
+             stuck.number,
+             stuck.w_cycle_seen[b],
+             stuck.w_strb_seen[b]
+             ));
+      end
+    end
+    if (!(stuck.answer inside {ANSWER_SLAVE, ANSWER_TIMEOUT})) begin
+      fail($sformatf("stalled write answered %0d", stuck.answer));
+    end
+    report();
+    reset_all();
+  endtask
+
   // ARREADY or AWREADY held low against a valid request
   task automatic test_ready_stuck(bit write);
     request_c    r;
@@ -1913,6 +1969,10 @@ module tb_ni_tgt;
       test_full_table();
       test_wready_stuck(1'b1);
       test_wready_stuck(1'b0);
+      for (int beat = 0; beat < 8; beat++) begin
+        test_wready_offered(beat, 1);
+        test_wready_offered(beat, 2);
+      end
       test_ready_stuck(1'b0);
       test_ready_stuck(1'b1);
       test_pause();
