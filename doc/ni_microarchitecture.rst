@@ -942,8 +942,8 @@ cycle use registered copies instead of ``$past``, as in the mesh.
        acknowledged and the interfaces drained, acknowledge after both
        meshes, requests and acknowledges held, known state
    * - ``bk_axi_noc``
-     - One interface window selected, read mux on the accessed window, APB
-       transfer held, error answer of an unmapped window
+     - One interface window selected, read mux on the interface that
+       answers, APB transfer held, error answer of an unmapped window
 
 ``bk_retire_seq`` also carries cover points of each step, and ``bk_ni`` and
 ``bk_axi_noc`` cover a contended injection port, a counted event backlog and

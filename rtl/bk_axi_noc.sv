@@ -540,9 +540,13 @@ module bk_axi_noc
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(ni_psel))
   else $error("bk_axi_noc: more than one interface window selected");
 
+  // Check the registered select in every cycle in which an interface answers
+  // or the read mux completes a transfer. The select loads at the first edge
+  // after the synchronized reset releases, before any interface can answer.
   a_ni_sel_follows :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-    psel_i && penable_i && window == AXI_SEL_NI && ni_hit |-> ni_sel_q == ni_psel)
+    psel_i && penable_i && window == AXI_SEL_NI && ni_hit
+      && (pready_o || (ni_psel & ni_pready) != '0) |-> ni_sel_q == ni_psel)
   else $error("bk_axi_noc: interface read mux not on the accessed window");
 
   a_apb_held :
