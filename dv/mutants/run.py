@@ -17,7 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.dont_write_bytecode = True
-from draw import UNITS, build_of, read_table, write_table  # noqa: E402
+from draw import UNITS, block_of, build_of, counted, read_table, share_lines, write_table  # noqa: E402
 
 COPIED = ("rtl", "dv", "tools")
 IGNORED = shutil.ignore_patterns("__pycache__", "*.pyc", "mutants.tsv")
@@ -229,7 +229,8 @@ def main():
             results[row["id"]] = outcome
             print(f"{row['id']} {row['unit']} {row['class']} {row['file']}:{row['line']} "
                   f"{row['operator']}: {outcome[0]} ({outcome[1]}) "
-                  f"{time.monotonic() - started:.0f} s", flush=True)
+                  f"{time.monotonic() - started:.0f} s{'' if counted(row) else ', not counted'}",
+                  flush=True)
         return outcome
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -249,6 +250,21 @@ def main():
         print(f"run: recorded the killing tests in {table}")
     passed = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("equivalent", 0)
     known = counts.get("known survivor", 0)
+
+    # Shares of the whole table, and the rows of this run that count toward them
+    for line in share_lines(rows):
+        print(f"run: table, {line}")
+    good = ("killed", "waived", "equivalent")
+    for block in ("mesh", "interface"):
+        mine = [row for row in selected if counted(row) and block_of(row["unit"]) == block]
+        if mine:
+            print(f"run: {block}, {sum(results[row['id']][0] in good for row in mine)} of the "
+                  f"{len(mine)} counted rows run here passed, "
+                  f"{sum(results[row['id']][0] in good and row['class'] == 'control' for row in mine)} "
+                  f"of them control")
+    uncounted = [row["id"] for row in selected if not counted(row)]
+    if uncounted:
+        print(f"run: not counted toward a share: {' '.join(uncounted)}")
     if known:
         print("run: listed survivors (known issues):")
         for row in selected:
