@@ -36,8 +36,12 @@ module tb_axi_noc
   localparam int unsigned CLOCK_HALF = 5;
 
   // Mesh global window
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD0 = 12'h004;
   localparam logic [11:0] REG_EPOCH = 12'h00C;
+  localparam logic [11:0] REG_SCRATCH = 12'h010;
   localparam logic [9:0] REG_STATUS = 10'h000;
+  localparam logic [9:0] REG_CTRL = 10'h040;
   localparam logic [3:0] PHASE_BOOT_VALUE = 4'd0;
   localparam logic [3:0] PHASE_RUN_VALUE = 4'd6;
 
@@ -564,6 +568,54 @@ module tb_axi_noc
       if (env != null) env.report_waiting();
       $display("FAIL %s: watchdog", test_name);
       $finish;
+    end
+  end
+
+  // Request packets as each initiator offers them to the request mesh, read by hierarchical
+  // reference at the mesh's injection port. A chunk counts as sent in the first cycle in which
+  // its head is offered, and is named once its header flits are in.
+  localparam int unsigned HEADER_FLITS = req_header_flits(FLIT_W);
+
+  logic            [HEADER_FLITS*FLIT_W-1:0] offered_header  [TILES];
+  int unsigned                               offered_flits   [TILES];
+  bit                                        head_offered    [TILES];
+  longint unsigned                           head_offer_cycle[TILES];
+
+  always @(posedge clk) begin
+    for (int unsigned tile = 0; tile < TILES; tile++) begin
+      if (!rst_n) begin
+        offered_flits[tile] = 0;
+        head_offered[tile]  = 1'b0;
+      end else if (env != null) begin
+        if (dut.u_req_mesh.inj_tvalid_i[tile] && offered_flits[tile] == 0 && !head_offered[tile])
+        begin
+          head_offered[tile]     = 1'b1;
+          head_offer_cycle[tile] = cycle;
+        end
+        if (dut.u_req_mesh.inj_tvalid_i[tile] && dut.u_req_mesh.inj_tready_o[tile]) begin
+          if (offered_flits[tile] < HEADER_FLITS) begin
+            offered_header[tile][offered_flits[tile]*FLIT_W+:FLIT_W] =
+                dut.u_req_mesh.inj_tdata_i[tile];
+          end
+          offered_flits[tile]++;
+          if (offered_flits[tile] == HEADER_FLITS) begin
+            env.request_sent(tile, head_offer_cycle[tile],
+                             head_t'(offered_header[tile][HEAD_W-1:0]),
+                             req_attr_t'(offered_header[tile][HEAD_W+:$bits(req_attr_t)]));
+          end else if (dut.u_req_mesh.inj_tlast_i[tile] && offered_flits[tile] < HEADER_FLITS) begin
+            fail($sformatf(
+                 "tile %0d: request packet of %0d flits, shorter than its %0d header flits",
+                 tile,
+                 offered_flits[tile],
+                 HEADER_FLITS
+                 ));
+          end
+          if (dut.u_req_mesh.inj_tlast_i[tile]) begin
+            offered_flits[tile] = 0;
+            head_offered[tile]  = 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -3139,6 +3191,309 @@ module tb_axi_noc
     $display("FIGURE all_to_all_throughput %0.3f", throughput);
   endtask
 
+  // A one-beat read waits in the read engine behind a 256-beat read that holds every read-data
+  // block, times out unsent and is answered SLVERR. It must never be sent afterwards, and new
+  // requests that take its slot must reach their slave once each.
+  task automatic test_timeout_queued_read();
+    int unsigned a = 0;
+    int unsigned long_target = 1;
+    int unsigned queued_target = TILES - 1;
+    int unsigned fresh_target = COLS;
+    int unsigned rounds = 12;
+    int unsigned reached = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned     ticks = 1 + round % 4;
+      int unsigned     follow = round / 4;
+      int unsigned     fresh_before;
+      int unsigned     queued_before;
+      int unsigned     fresh_expected;
+      bit              unsent;
+      bit              open;
+      longint unsigned start;
+      string           plan;
+      axi_txn          long_read;
+      axi_txn          queued;
+      axi_txn          write;
+      axi_txn          read;
+
+      boot();
+      random_knobs(1);
+      for (int unsigned tile = 0; tile < TILES; tile++) begin
+        env.slave_knobs[tile].delay_min = 2;
+        env.slave_knobs[tile].delay_max = 6;
+      end
+      ni_write(a, NI_REG_PRESCALE, 0);
+      ni_write(a, NI_REG_INIT_TIMEOUT, ticks);
+      env.timeouts_possible = 1'b1;
+      fresh_before          = env.slave_requests[fresh_target];
+      queued_before         = env.slave_requests[queued_target];
+      case (follow)
+        0:       plan = "no request follows";
+        1:       plan = "a write, then a read follow";
+        default: plan = "a read, then a write follow";
+      endcase
+      $display("cycle %0d: round %0d, INIT_TIMEOUT %0d, %s", cycle, round, ticks, plan);
+
+      // Queue a one-beat read behind a 256-beat read of the same master
+      long_read             = make_txn(a, 1'b0, 1, slice_addr(a, long_target, 0), 255);
+      long_read.expect_mask = MASK_OKAY | MASK_SLVERR;
+      long_read.not_before  = cycle;
+      env.issue(long_read);
+      queued             = make_txn(a, 1'b0, 2, slice_addr(a, queued_target, 64 * round), 0);
+      queued.expect_mask = MASK_SLVERR;
+      queued.not_before  = cycle + 1;
+      env.issue(queued);
+      wait_answer(queued);
+      unsent = !queued.chunks[0].sent;
+      reached += unsent;
+      $display("cycle %0d: queued read answered %s in cycle %0d, %s", cycle, resp_name(queued.resp
+               ), queued.answer_cycle, unsent ? "never sent" : "sent before its answer");
+      ni_write(a, NI_REG_INIT_TIMEOUT, 0);
+
+      // Send a write and a read to a third tile, so that one of them takes the freed slot
+      fresh_expected = 0;
+      if (follow != 0) begin
+        write             = make_txn(a, 1'b1, 5, slice_addr(a, fresh_target, 64 * round), 0);
+        read              = make_txn(a, 1'b0, 4, slice_addr(a, fresh_target, 4096 + 64 * round), 0);
+        write.expect_mask = MASK_OKAY;
+        read.expect_mask  = MASK_OKAY;
+        write.not_before  = cycle + ((follow == 1) ? 0 : 1);
+        read.not_before   = cycle + ((follow == 1) ? 1 : 0);
+        env.issue(write);
+        env.issue(read);
+        fresh_expected = 2;
+      end
+      wait_quiet("the reads and what followed them");
+
+      // Wait for the answers of every chunk that reached a slave, then leave room for a stray one
+      start = cycle;
+      do begin
+        open = 1'b0;
+        foreach (long_read.chunks[index]) begin
+          if (long_read.chunks[index].seen && !long_read.chunks[index].done) open = 1'b1;
+        end
+        if (queued.chunks[0].seen && !queued.chunks[0].done) open = 1'b1;
+        @(posedge clk);
+      end while (open && cycle - start < 5000);
+      repeat (400) @(posedge clk);
+
+      if (env.slave_requests[fresh_target] - fresh_before != fresh_expected) begin
+        fail($sformatf(
+             "the slave of tile %0d received %0d requests in round %0d, expected %0d",
+             fresh_target,
+             env.slave_requests[fresh_target] - fresh_before,
+             round,
+             fresh_expected
+             ));
+      end
+      if (unsent && env.slave_requests[queued_target] != queued_before) begin
+        fail($sformatf(
+             "the slave of tile %0d received %0d requests after the read to it timed out unsent",
+             queued_target,
+             env.slave_requests[queued_target] - queued_before
+             ));
+      end
+    end
+    $display("%0d of %0d queued reads timed out before they were sent", reached, rounds);
+    if (reached < rounds / 2) begin
+      fail($sformatf("the queued read timed out unsent in only %0d rounds", reached));
+    end
+  endtask
+
+  // WREADY held low against one beat of a write until the target enters isolation. That beat
+  // keeps its data, and every later beat reaches the slave with empty strobes.
+  task automatic stalled_write_round(input int unsigned a, input int unsigned stuck,
+                                     input int unsigned beats, input int unsigned stall,
+                                     input bit hold, input int unsigned round);
+    axi_txn                 write;
+    axi_chunk               chunk;
+    longint unsigned        start;
+    logic            [31:0] isolation;
+    env.slave_knobs[stuck].wready_drop_beat = stall % CHUNK_BEATS;
+    env.slave_knobs[stuck].wready_drop_skip = stall / CHUNK_BEATS;
+    env.slave_knobs[stuck].wready_drop_cycles = 0;
+    write = make_txn(a, 1'b1, round % 4, slice_addr(a, stuck, 1024 * round), beats - 1);
+    write.expect_mask = hold ? MASK_SLVERR : MASK_OKAY | MASK_SLVERR;
+    write.not_before = cycle;
+    env.stalled_write[stuck] = write;
+    env.stalled_beat[stuck] = stall;
+    env.issue(write);
+
+    // Poll ISOLATION back to back, so that WREADY can rise within a few cycles of isolation
+    start = cycle;
+    do begin
+      ni_read(stuck, NI_REG_ISOLATION, isolation);
+    end while (!isolation[0] && cycle - start < 2000);
+    $display("cycle %0d: %0d-beat write stalled at beat %0d, ISOLATION 0x%0h", cycle, beats, stall,
+             isolation);
+    if (isolation[3:0] != {ISO_WREADY, 1'b1}) begin
+      fail($sformatf(
+           "ISOLATION of tile %0d reads 0x%0h with WREADY held low at beat %0d, expected 0x%0h",
+           stuck,
+           isolation,
+           stall,
+           {
+             ISO_WREADY, 1'b1
+           }
+           ));
+    end
+
+    // Raise WREADY at once, or only after the write's timeout answer
+    if (hold) wait_answer(write);
+    env.slave_knobs[stuck].wready_drop_beat = -1;
+    wait_answer(write);
+    chunk = write.chunks[stall/CHUNK_BEATS];
+    start = cycle;
+    while (!chunk.done && cycle - start < 2000) @(posedge clk);
+    if (!chunk.done) begin
+      fail(
+          $sformatf(
+          "the started W burst of chunk %0d of %s was never finished", chunk.index, write.describe()
+          ));
+    end
+    $display("cycle %0d: write answered %s, stalled chunk finished at the slave in cycle %0d",
+             cycle, resp_name(write.resp), chunk.done_cycle);
+
+    // End isolation by its register write
+    repeat (20) @(posedge clk);
+    ni_expect(stuck, NI_REG_ISOLATION, {28'h0, ISO_WREADY, 1'b1}, 32'hF, "ISOLATION");
+    ni_write(stuck, NI_REG_ISOLATION, 1);
+    ni_expect(stuck, NI_REG_ISOLATION, 0, 32'hF, "ISOLATION after the write");
+    env.stalled_write[stuck] = null;
+  endtask
+
+  task automatic test_isolation_wready_last();
+    int unsigned a = 0;
+    int unsigned stuck = TILES - 1;
+    int unsigned round = 0;
+    int unsigned lengths           [$];
+    int unsigned stalls            [$];
+    boot();
+    random_knobs(1);
+    ni_write(stuck, NI_REG_PRESCALE, 3);
+    ni_write(stuck, NI_REG_TGT_TIMEOUT, 3);
+    env.timeouts_possible = 1'b1;
+
+    // Every beat of an 8-beat write, then the first and the last chunk of a 40-beat write
+    for (int unsigned beat = 0; beat < 8; beat++) begin
+      lengths.push_back(8);
+      stalls.push_back(beat);
+    end
+    lengths.push_back(40);
+    stalls.push_back(9);
+    lengths.push_back(40);
+    stalls.push_back(35);
+    for (int unsigned hold = 0; hold < 2; hold++) begin
+      foreach (lengths[index]) begin
+        stalled_write_round(a, stuck, lengths[index], stalls[index], hold, round);
+        round++;
+      end
+    end
+  endtask
+
+  // An APB access whose setup phase falls in the first cycle after reset, with its own reset
+  bit first_setup;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle == release_cycle) first_setup <= psel && !penable;
+  end
+
+  task automatic first_access(input string what, input bit write,
+                              input logic [AXI_APB_ADDR_W-1:0] addr, input logic [31:0] wdata,
+                              input int unsigned max_waits, output logic [31:0] rdata);
+    logic        error;
+    int unsigned waits;
+    start_reset(5);
+    ack_expected = retire_req;
+    disabled     = formation(harvest | retire_req);
+    expect_disabled();
+    first_setup = 1'b0;
+    release_reset();
+    u_apb.access(write, addr, wdata, 4'hF, rdata, error, waits);
+    $display("cycle %0d: %s %s of 0x%06h after reset: %0d wait states, pslverr %0b, data 0x%08h",
+             cycle, what, write ? "write" : "read", addr, waits, error, rdata);
+    if (!first_setup)
+      fail($sformatf("%s: the setup phase missed the first cycle after reset", what));
+    if (error) fail($sformatf("%s: pslverr on the first access after reset", what));
+    if (waits > max_waits) begin
+      fail($sformatf(
+           "%s: the first access after reset took %0d wait states, expected at most %0d",
+           what,
+           waits,
+           max_waits
+           ));
+    end
+    wait_boot();
+    check_disabled("boot");
+  endtask
+
+  task automatic first_read(input string what, input logic [AXI_APB_ADDR_W-1:0] addr,
+                            input int unsigned max_waits, input logic [31:0] value,
+                            input logic [31:0] mask);
+    logic [31:0] rdata;
+    first_access(what, 1'b0, addr, '0, max_waits, rdata);
+    if ((rdata & mask) !== (value & mask)) begin
+      fail($sformatf(
+           "%s reads 0x%08h in the first cycle after reset, expected 0x%08h under mask 0x%08h",
+           what,
+           rdata,
+           value,
+           mask
+           ));
+    end
+  endtask
+
+  task automatic first_write(input string what, input logic [AXI_APB_ADDR_W-1:0] addr,
+                             input int unsigned max_waits, input logic [31:0] value,
+                             input logic [31:0] mask);
+    logic [31:0] rdata;
+    first_access(what, 1'b1, addr, value, max_waits, rdata);
+    apb_access(1'b0, addr, '0, rdata);
+    if ((rdata & mask) !== (value & mask)) begin
+      fail($sformatf(
+           "%s reads 0x%08h after a write of 0x%08h in the first cycle after reset (mask 0x%08h)",
+           what,
+           rdata,
+           value,
+           mask
+           ));
+    end
+  endtask
+
+  // Every window, with the wait states of a boot-time access plus a margin that covers the reset
+  // synchronizers of the top and of the meshes
+  localparam int unsigned SYNC_MARGIN = 8;
+
+  task automatic test_reset_first_access();
+    int unsigned far = TILES - 1;
+    int unsigned ni_waits = 1 + SYNC_MARGIN;
+    int unsigned global_waits = SYNC_MARGIN;
+    int unsigned near_waits = 5 + SYNC_MARGIN;
+    int unsigned far_waits = 2 * ((COLS - 1) + (ROWS - 1)) + 5 + SYNC_MARGIN;
+    logic [31:0] build = {
+      1'b0, 4'(ID_W), 5'(TGT_READ_BLOCKS), 4'(W_BLOCKS), 6'(TGT_SLOTS), 6'(ROB_BLOCKS), 6'(NI_SLOTS)
+    };
+    logic [31:0] build0 = {11'h0, 5'(FIFO_DEPTH), 3'h0, 5'(ROWS), 3'h0, 5'(COLS)};
+    first_read("interface 0 BUILD", ni_reg(0, NI_REG_BUILD), ni_waits, build, 32'h7FFF_FFFF);
+    first_read("interface BUILD of the far tile", ni_reg(far, NI_REG_BUILD), ni_waits, build,
+               32'h7FFF_FFFF);
+    first_write("interface 0 PRESCALE", ni_reg(0, NI_REG_PRESCALE), ni_waits, 32'h5A3C, 32'hFFFF);
+    first_write("interface INIT_TIMEOUT of the far tile", ni_reg(far, NI_REG_INIT_TIMEOUT),
+                ni_waits, 32'hA5C3, 32'hFFFF);
+    for (int unsigned mesh = 0; mesh < 2; mesh++) begin
+      string name = mesh ? "response mesh" : "request mesh";
+      first_read({name, " router 0 CTRL"}, mesh_router(mesh, 0, REG_CTRL), near_waits, 0, 32'h3);
+      first_read({name, " far router CTRL"}, mesh_router(mesh, far, REG_CTRL), far_waits, 0, 32'h3);
+      first_write({name, " far router CTRL"}, mesh_router(mesh, far, REG_CTRL), far_waits, 32'h2,
+                  32'h3);
+      first_read({name, " ID"}, mesh_global(mesh, REG_ID), global_waits, 32'h424B_0100, '1);
+      first_read({name, " BUILD0"}, mesh_global(mesh, REG_BUILD0), global_waits, build0,
+                 32'h001F_1F1F);
+      first_write({name, " SCRATCH"}, mesh_global(mesh, REG_SCRATCH), global_waits, 32'hC35A_A53C,
+                  '1);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     watchdog     = 3000000;
@@ -3203,6 +3558,9 @@ module tb_axi_noc
       "perf_bandwidth_write":    test_perf_bandwidth(1);
       "perf_retire_load":        test_perf_retire_load();
       "perf_all_to_all":         test_perf_all_to_all(transactions ? transactions : 60);
+      "timeout_queued_read":     test_timeout_queued_read();
+      "isolation_wready_last":   test_isolation_wready_last();
+      "reset_first_access":      test_reset_first_access();
       default:                   fail($sformatf("unknown test %s", test_name));
     endcase
 

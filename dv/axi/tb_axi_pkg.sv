@@ -138,6 +138,7 @@ package tb_axi_pkg;
     bit          never_write;
     int          wready_drop_beat;
     int unsigned wready_drop_cycles;
+    int unsigned wready_drop_skip;
     bit          aw_waits_w;
     int          stall_beat;
     int unsigned stall_cycles;
@@ -191,6 +192,10 @@ package tb_axi_pkg;
     bit              done;
     longint unsigned seen_cycle;
     longint unsigned done_cycle;
+    bit              sent;
+    longint unsigned sent_cycle;
+    bit              closed;
+    longint unsigned closed_cycle;
   endclass
 
   class axi_txn;
@@ -329,6 +334,8 @@ package tb_axi_pkg;
     slave_knobs_t          slave_knobs            [MAX_TILES];
     bit                    w_hold                 [MAX_TILES];
     bit                    zero_strobe_ok         [MAX_TILES];
+    axi_txn                stalled_write          [MAX_TILES];
+    int unsigned           stalled_beat           [MAX_TILES];
     bit                    timeouts_possible;
 
     // Statistics
@@ -376,6 +383,7 @@ package tb_axi_pkg;
           never_write: 0,
           wready_drop_beat: -1,
           wready_drop_cycles: 0,
+          wready_drop_skip: 0,
           aw_waits_w: 0,
           stall_beat: -1,
           stall_cycles: 0,
@@ -629,6 +637,7 @@ package tb_axi_pkg;
       txn      = open_write[key].pop_front();
       txn.resp = resp;
       mask     = allowed(txn);
+      foreach (txn.chunks[index]) close_chunk(txn.chunks[index]);
       if (!mask[resp]) begin
         fail($sformatf(
              "%s answered %s, expected %s", txn.describe(), resp_name(resp), mask_name(mask)));
@@ -696,6 +705,7 @@ package tb_axi_pkg;
       // Chunk granularity: a refused chunk is DECERR throughout, a timed-out tail is SLVERR
       if (txn.local_resp == MASK_NONE) begin
         if (beat == txn.chunks[chunk].first_beat) begin
+          close_chunk(txn.chunks[chunk]);
           txn.chunk_state[chunk] = resp;
         end else if ((txn.chunk_state[chunk] == RESP_DECERR) != (resp == RESP_DECERR)) begin
           fail($sformatf(
@@ -798,6 +808,111 @@ package tb_axi_pkg;
       last_answer_cycle = cycle;
     endfunction
 
+    function bit chunk_matches(axi_chunk chunk, addr_t addr, int unsigned len, int unsigned size,
+                               axi_burst_e burst, bit lock, logic [3:0] cache, logic [2:0] prot,
+                               logic [3:0] qos, logic [3:0] region);
+      axi_txn txn = chunk.txn;
+      return chunk.addr == addr && chunk.beats == len + 1 && txn.size == size
+          && txn.burst == burst && txn.lock == lock && txn.cache == cache && txn.prot == prot
+          && txn.qos == qos && txn.region == region;
+    endfunction
+
+    // The master has taken the first beat of a chunk, or the B of its write, so a chunk that is
+    // not sent by now must never be sent
+    function void close_chunk(axi_chunk chunk);
+      if (chunk.closed) return;
+      chunk.closed       = 1'b1;
+      chunk.closed_cycle = cycle;
+    endfunction
+
+    // Request mesh: an initiator offered the head of a request packet in a given cycle
+    function void request_sent(int unsigned source, longint unsigned offer_cycle, head_t head,
+                               req_attr_t attr);
+      bit       write = head_tag(head).kind == KIND_WRITE;
+      int       target = int'(head.dst.y) * int'(cols) + int'(head.dst.x);
+      int       key;
+      axi_chunk late;
+      string    what;
+      what = $sformatf(
+          "tile %0d request packet %s to tile (%0d, %0d) ID %0d addr 0x%0h %0d beats offered in cycle %0d",
+          source,
+          write ? "write" : "read",
+          head.dst.x,
+          head.dst.y,
+          attr.id,
+          attr.addr,
+          attr.beats + 1,
+          offer_cycle
+      );
+      if (head.dst.x >= cols || head.dst.y >= rows) begin
+        fail($sformatf("%s: destination outside the mesh", what));
+        return;
+      end
+      key = chunk_key(target, source, write, attr.id);
+      if (expected_chunks.exists(key)) begin
+        for (int index = 0; index < expected_chunks[key].size(); index++) begin
+          axi_chunk chunk = expected_chunks[key][index];
+          if (chunk.sent || !chunk_matches(
+                  chunk,
+                  attr.addr,
+                  attr.beats,
+                  attr.size,
+                  attr.burst,
+                  attr.lock,
+                  attr.cache,
+                  attr.prot,
+                  attr.qos,
+                  attr.region
+              )) begin
+            continue;
+          end
+          if (!chunk.closed || chunk.closed_cycle >= offer_cycle) begin
+            chunk.sent       = 1'b1;
+            chunk.sent_cycle = offer_cycle;
+            return;
+          end
+          if (late == null) late = chunk;
+        end
+      end
+      if (late != null) begin
+        late.sent       = 1'b1;
+        late.sent_cycle = offer_cycle;
+        fail($sformatf(
+             "%s: chunk %0d of %s sent after its answer reached the master in cycle %0d",
+             what,
+             late.index,
+             late.txn.describe(),
+             late.closed_cycle
+             ));
+        return;
+      end
+      fail($sformatf("%s: matches no unsent chunk of an accepted request", what));
+    endfunction
+
+    // A chunk at a slave must have been sent, and sent before its answer was decided
+    function void check_sent(axi_chunk chunk, string what);
+      if (!chunk.sent) begin
+        fail($sformatf(
+             "%s: chunk %0d of %s reached the slave, but its initiator never sent it%s",
+             what,
+             chunk.index,
+             chunk.txn.describe(),
+             chunk.closed ? $sformatf(
+                 ", and it was answered in cycle %0d", chunk.closed_cycle
+             ) : ""
+             ));
+      end else if (chunk.closed && chunk.sent_cycle > chunk.closed_cycle) begin
+        fail($sformatf(
+             "%s: chunk %0d of %s reached the slave, sent in cycle %0d after its answer in cycle %0d",
+             what,
+             chunk.index,
+             chunk.txn.describe(),
+             chunk.sent_cycle,
+             chunk.closed_cycle
+             ));
+      end
+    endfunction
+
     // Slave model: a request issued by a target
     function axi_chunk slave_request(int unsigned target, bit write, logic [15:0] ext_id,
                                      addr_t addr, int unsigned len, int unsigned size,
@@ -830,17 +945,19 @@ package tb_axi_pkg;
       if (decode(addr) != int'(target)) fail($sformatf("%s: address of another tile", what));
       key = chunk_key(target, source, write, id);
       if (expected_chunks.exists(key)) begin
-        for (int index = 0; index < expected_chunks[key].size(); index++) begin
-          axi_chunk chunk = expected_chunks[key][index];
-          axi_txn   txn = chunk.txn;
-          if (chunk.addr == addr && chunk.beats == len + 1 && txn.size == size
-              && txn.burst == burst && txn.lock == lock && txn.cache == cache && txn.prot == prot
-              && txn.qos == qos && txn.region == region) begin
-            expected_chunks[key].delete(index);
-            check_order(chunk);
-            chunk.seen       = 1'b1;
-            chunk.seen_cycle = cycle;
-            return chunk;
+        // Take a sent chunk first, so that an unsent one of the same fields is not used up
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int index = 0; index < expected_chunks[key].size(); index++) begin
+            axi_chunk chunk = expected_chunks[key][index];
+            if (chunk.sent != (pass == 0)) continue;
+            if (chunk_matches(chunk, addr, len, size, burst, lock, cache, prot, qos, region)) begin
+              expected_chunks[key].delete(index);
+              check_order(chunk);
+              check_sent(chunk, what);
+              chunk.seen       = 1'b1;
+              chunk.seen_cycle = cycle;
+              return chunk;
+            end
           end
         end
       end

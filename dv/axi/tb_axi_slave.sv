@@ -207,14 +207,22 @@ module tb_axi_slave
         axi_txn      txn = request.chunk.txn;
         int unsigned source_beat = request.chunk.first_beat + index;
         strb_t       want = txn.strb[source_beat] & strb_t'((1 << DATA_BYTES) - 1);
+        bit          emptied;
+
+        // Beats after the one offered when isolation began carry no strobes
+        emptied = env.stalled_write[TILE] == txn && source_beat > env.stalled_beat[TILE];
+        if (emptied) want = '0;
         if (beat.strb != want && !(beat.strb == '0 && env.zero_strobe_ok[TILE])) begin
           fail($sformatf(
-               "tile %0d slave: %s beat %0d WSTRB 0x%0h, expected 0x%0h",
+               "tile %0d slave: %s beat %0d WSTRB 0x%0h, expected 0x%0h%s",
                TILE,
                txn.describe(),
                source_beat,
                beat.strb,
-               want
+               want,
+               emptied ? $sformatf(
+                   " after beat %0d, which was offered when isolation began", env.stalled_beat[TILE]
+               ) : ""
                ));
         end
         for (int unsigned lane = 0; lane < DATA_BYTES; lane++) begin
@@ -275,6 +283,9 @@ module tb_axi_slave
       if (wvalid_i && wready_o) begin
         w_buffer.push_back('{data_t'(wdata_i), strb_t'(wstrb_i), wlast_i});
         w_stream_beats = wlast_i ? 0 : w_stream_beats + 1;
+        if (wlast_i && env.slave_knobs[TILE].wready_drop_skip != 0) begin
+          env.slave_knobs[TILE].wready_drop_skip--;
+        end
       end
       take_w_beats();
       if (arvalid_i && arready_o) begin
@@ -376,9 +387,10 @@ module tb_axi_slave
     arready_o = $urandom_range(99) < knobs.arready_pct;
     wready_o  = $urandom_range(99) < knobs.wready_pct;
 
-    // Hold WREADY low from one beat of a burst on, once, for a while or until the knob is cleared
-    if (knobs.wready_drop_beat >= 0 && !wready_dropped
-        && w_stream_beats == knobs.wready_drop_beat && w_stream_beats != 0) begin
+    // Hold WREADY low from one beat of a burst on, once, for a while or until the knob is
+    // cleared. Beat 0 holds it low before the next burst starts.
+    if (knobs.wready_drop_beat >= 0 && !wready_dropped && knobs.wready_drop_skip == 0
+        && w_stream_beats == knobs.wready_drop_beat) begin
       wready_dropped  = 1'b1;
       wready_drop_end = cycle + knobs.wready_drop_cycles;
     end
