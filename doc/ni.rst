@@ -165,13 +165,13 @@ chunk, also in a refusal echo, which returns only the header.
    * - 16
      - ``kind``
      - 0 read, 1 write
-   * - 21:17
+   * - 26:25 and 19:17
      - ``slot``
-     - The initiator's slot
-   * - 25:22
+     - The initiator's slot, bits 4:3 and 2:0
+   * - 30:27
      - ``chunk``
      - Chunk index within the burst
-   * - 26
+   * - 31
      - ``gen``
      - The slot's generation when the chunk was sent
 
