@@ -383,7 +383,9 @@ the rest of a write packet that was being streamed is taken and dropped, and a
 W burst already started toward the slave is completed with beats whose
 ``WSTRB`` is zero, when the slave takes them. Only the beat already offered
 when isolation begins keeps its data, because AXI4 does not allow it to
-change. So the request mesh keeps
+change. A write of which a beat reached the slave with its strobes cleared in
+this way is answered ``SLVERR``, whatever the slave answers. So the request
+mesh keeps
 draining, and a retirement of the tile can finish. The ``ISOLATION`` register
 shows the state and its cause, and a write to it ends isolation.
 

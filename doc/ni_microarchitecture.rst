@@ -608,8 +608,10 @@ beats whose strobes and data are zero, as ``WREADY`` allows. Its beats still
 queued behind the one on offer are cleared to zero as well, and the beat on
 offer stays as it is. As isolation begins, the queued beats of the burst on
 offer that follow the offered beat are also cleared, even when the packet of
-that write has already been taken in full. Beats of a later burst keep their
-data unless that write is stopped.
+that write has already been taken in full, and the slot of that write is
+reported to the slot table. Every queued beat of the burst on offer belongs
+to the write at the port. Beats of a later burst keep their data unless that
+write is stopped.
 
 Each entry of the W queue also holds the slot of its write, so the handshake
 of a beat with ``WLAST`` names the slot whose last W beat the slave has taken.
@@ -653,6 +655,8 @@ Slots
    * - ``w_done_q``, ``w_zero_q``
      - The W burst has been passed on, and its remaining beats go with zero
        strobes
+   * - ``w_cleared_q``
+     - Isolation cleared queued beats of the burst at the W port as it began
 
 A slot is freed once the slave has answered and its answer has been handed
 over, in whichever order.
@@ -673,8 +677,13 @@ Answer matching
 a staging block or has been answered. R and B are registered once, then
 given to the oldest issued slot of the channel and extended ID that has not
 received its last beat or B, whether it has been answered or not. An R beat
-is written into the slot's block unless the slot has timed out. A late
-answer to a timed-out slot completes the slot and is counted as a late drop.
+is written into the slot's block unless the slot has timed out. A B is
+kept as the slot's ``BRESP`` unless ``w_zero_q`` or ``w_cleared_q`` is set,
+in which case the write is answered ``SLVERR``, because bytes of it never
+reached the slave. A write whose offered beat is its last has nothing
+cleared and keeps the slave's answer. Both marks are reset when the slot is
+taken again. A late answer to a timed-out slot completes the slot and is
+counted as a late drop.
 A last R beat and a B can both be late in one cycle, so the late drops pass
 through a backlog counter and leave as one event per cycle. Each timed-out
 slot drops one answer, so the backlog never exceeds ``TGT_SLOTS``.
@@ -917,12 +926,13 @@ cycle use registered copies instead of ``$past``, as in the mesh.
        isolation only of a slot whose request the slave has taken, each
        handshake once and only for a live slot, late drop backlog bound,
        isolation queue room, no staging read and write of one word in one
-       cycle
+       cycle, ``SLVERR`` at the pick of a write with cleared beats
    * - ``bk_ni_tgt_in``
      - W stable, write packet length against its burst, W in AW order, head
        for this tile, packet end after the header of a read, a slot for every
        request taken, no strobes after the offered beat of a burst under way
-       as isolation begins
+       as isolation begins, one slot for the queued beats of the burst at
+       the port
    * - ``bk_ni_tgt_pack``
      - Response stable until taken, FIFO room, one grant per pick, kept
        beats within the chunk

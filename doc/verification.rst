@@ -1295,7 +1295,8 @@ of the packet format's ceiling of 16/19 instead.
        random and extreme R interleaving, a slave that never answers, a full
        table, ``WREADY`` stuck mid-burst (released later or not),
        ``WREADY`` held at each beat of an 8-beat write until isolation with
-       the strobes of every later beat checked, ``ARREADY`` and ``AWREADY`` held low, timers held in a pause, reset in
+       the strobes of every later beat and the answers of that write and of
+       the write behind it checked, ``ARREADY`` and ``AWREADY`` held low, timers held in a pause, reset in
        traffic, zero-load latency and read and write bandwidth
    * - ``ram_sizes``
      - ``bk_ram`` at 13 sizes, flop and macro builds, with random reads and
@@ -1346,8 +1347,8 @@ Tests
 ~~~~~
 
 ``dv/axi/tests.txt`` lists the tests, and ``make test`` runs them after the
-mesh tests. Every test runs on 3x3 or 4x4 at ``DATA_W`` 64 and ``FLIT_W`` 72,
-except ``axi_smoke_default``, ``axi_fault_cut`` (6x4) and
+mesh tests. Every test runs on 2x2, 3x3 or 4x4 at ``DATA_W`` 64 and ``FLIT_W``
+72, except ``axi_smoke_default``, ``axi_fault_cut`` (6x4) and
 ``axi_ce4_release_ingress``, which needs one-flit read requests and runs at
 ``FLIT_W`` 144. The findings are those of the review of the
 AXI4 network interface in ``design_review.rst``, and the model cases those of
@@ -1541,6 +1542,28 @@ AXI4 network interface in ``design_review.rst``, and the model cases those of
      - A slave of fixed latency behind a full target table, without and with
        an epoch that pauses the response mesh: no target timeout, no
        isolation
+     -
+     -
+   * - ``axi_timeout_queued_read``
+     - A read that times out while it waits behind a 256-beat read for the
+       read engine, at ``INIT_TIMEOUT`` 1 to 4, alone and with a write and a
+       read that take its freed slot: ``SLVERR`` at once, no request for it
+       at any slave, and only the new requests at their target
+     -
+     -
+   * - ``axi_isolation_wready_last``
+     - ``WREADY`` held at each beat of an 8-beat write, and in the first and
+       last chunk of a 40-beat write, until isolation with cause
+       ``WREADY``: the held beat keeps its data, every later beat of the
+       burst reaches the slave without strobes, and the write is answered
+       ``SLVERR`` when a beat was cleared
+     -
+     -
+   * - ``axi_reset_first_access``
+     - An access started in the first cycle after reset to an interface
+       window, a router window of each mesh and each global window, reads
+       and writes, each after its own reset: it completes with the right
+       value and no assertion fires
      -
      -
 

@@ -173,6 +173,7 @@ module bk_ni_tgt
   slot_vec_t                                    has_block_q;
   slot_vec_t                                    w_done_q;
   slot_vec_t                                    w_zero_q;
+  slot_vec_t                                    w_cleared_q;
   slot_vec_t   [TGT_SLOTS-1:0]                  older_q;
   ni_tag_t     [TGT_SLOTS-1:0]                  tag_q;
   coord_t      [TGT_SLOTS-1:0]                  src_q;
@@ -203,6 +204,7 @@ module bk_ni_tgt
   slot_vec_t                  w_last_take;
   slot_vec_t                  w_finish;
   slot_vec_t                  w_stop;
+  slot_vec_t                  w_cleared;
   slot_vec_t                  retire;
 
   // Request intake and W beats
@@ -220,6 +222,8 @@ module bk_ni_tgt
   logic                       w_finish_pulse;
   logic                       w_stop_pulse;
   logic      [SLOT_IDX_W-1:0] w_stop_slot;
+  logic                       w_cleared_pulse;
+  logic      [SLOT_IDX_W-1:0] w_cleared_slot;
   logic      [SLOT_IDX_W-1:0] w_slot;
   logic                       w_last_pulse;
   logic      [SLOT_IDX_W-1:0] w_last_slot;
@@ -234,37 +238,39 @@ module bk_ni_tgt
     .FLIT_W   (FLIT_W),
     .TGT_SLOTS(TGT_SLOTS)
   ) u_in (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .coord_i        (coord_i),
-    .req_ej_tvalid_i(req_ej_tvalid_i),
-    .req_ej_tready_o(req_ej_tready_o),
-    .req_ej_tdata_i (req_ej_tdata_i),
-    .req_ej_tlast_i (req_ej_tlast_i),
-    .isolated_i     (isolated_i),
-    .slot_room_i    (slot_room),
-    .iso_room_i     (iso_room),
-    .alloc_index_i  (slot_index(free_slot)),
-    .alloc_o        (alloc),
-    .iso_push_o     (iso_push),
-    .head_o         (req_head),
-    .attr_o         (req_attr),
-    .head_waiting_o (head_waiting),
-    .busy_o         (intake_busy),
-    .w_valid_i      (|w_oldest),
-    .w_slot_i       (w_slot),
-    .w_beats_i      (beats_q[w_slot]),
-    .w_zero_i       (w_zero_q[w_slot]),
-    .w_finish_o     (w_finish_pulse),
-    .w_stop_o       (w_stop_pulse),
-    .w_stop_slot_o  (w_stop_slot),
-    .w_last_taken_o (w_last_pulse),
-    .w_last_slot_o  (w_last_slot),
-    .m_wvalid_o     (m_wvalid_o),
-    .m_wready_i     (m_wready_i),
-    .m_wdata_o      (m_wdata_o),
-    .m_wstrb_o      (m_wstrb_o),
-    .m_wlast_o      (m_wlast_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .coord_i         (coord_i),
+    .req_ej_tvalid_i (req_ej_tvalid_i),
+    .req_ej_tready_o (req_ej_tready_o),
+    .req_ej_tdata_i  (req_ej_tdata_i),
+    .req_ej_tlast_i  (req_ej_tlast_i),
+    .isolated_i      (isolated_i),
+    .slot_room_i     (slot_room),
+    .iso_room_i      (iso_room),
+    .alloc_index_i   (slot_index(free_slot)),
+    .alloc_o         (alloc),
+    .iso_push_o      (iso_push),
+    .head_o          (req_head),
+    .attr_o          (req_attr),
+    .head_waiting_o  (head_waiting),
+    .busy_o          (intake_busy),
+    .w_valid_i       (|w_oldest),
+    .w_slot_i        (w_slot),
+    .w_beats_i       (beats_q[w_slot]),
+    .w_zero_i        (w_zero_q[w_slot]),
+    .w_finish_o      (w_finish_pulse),
+    .w_stop_o        (w_stop_pulse),
+    .w_stop_slot_o   (w_stop_slot),
+    .w_cleared_o     (w_cleared_pulse),
+    .w_cleared_slot_o(w_cleared_slot),
+    .w_last_taken_o  (w_last_pulse),
+    .w_last_slot_o   (w_last_slot),
+    .m_wvalid_o      (m_wvalid_o),
+    .m_wready_i      (m_wready_i),
+    .m_wdata_o       (m_wdata_o),
+    .m_wstrb_o       (m_wstrb_o),
+    .m_wlast_o       (m_wlast_o)
   );
 
   assign req_tag    = head_tag(req_head);
@@ -275,6 +281,13 @@ module bk_ni_tgt
     w_stop = '0;
     if (w_stop_pulse) begin
       w_stop[w_stop_slot] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    w_cleared = '0;
+    if (w_cleared_pulse) begin
+      w_cleared[w_cleared_slot] = 1'b1;
     end
   end
 
@@ -328,6 +341,7 @@ module bk_ni_tgt
         has_block_q[s] <= 1'b0;
         w_done_q[s]    <= 1'b0;
         w_zero_q[s]    <= 1'b0;
+        w_cleared_q[s] <= 1'b0;
         older_q[s]     <= '0;
         block_q[s]     <= '0;
         rcount_q[s]    <= '0;
@@ -346,6 +360,7 @@ module bk_ni_tgt
         has_block_q[s] <= 1'b0;
         w_done_q[s]    <= req_tag.kind == KIND_READ;
         w_zero_q[s]    <= 1'b0;
+        w_cleared_q[s] <= 1'b0;
         older_q[s]     <= valid_q & ~retire;
         rcount_q[s]    <= '0;
         keep_q[s]      <= '0;
@@ -386,11 +401,12 @@ module bk_ni_tgt
             end
           end
         end
+        // Answer SLVERR for a write whose beats isolation cleared
         if (b_match[s]) begin
           done_q[s] <= 1'b1;
           if (!timed_out_q[s]) begin
             due_q[s]   <= 1'b1;
-            bresp_q[s] <= b_resp_q;
+            bresp_q[s] <= w_zero_q[s] || w_cleared_q[s] ? RESP_SLVERR : b_resp_q;
           end
         end
 
@@ -414,6 +430,9 @@ module bk_ni_tgt
         end
         if (w_stop[s]) begin
           w_zero_q[s] <= 1'b1;
+        end
+        if (w_cleared[s]) begin
+          w_cleared_q[s] <= 1'b1;
         end
       end
     end
@@ -811,6 +830,11 @@ module bk_ni_tgt
     past_aw_beats_q <= aw_beats_q;
   end
 
+  // Take the answer of the picked slot for the check of cleared writes
+  axi_resp_e pick_bresp;
+
+  assign pick_bresp = bresp_q[slot_index(pick)];
+
   // Check the age matrix: every two valid slots are ordered one way
   logic age_ok;
 
@@ -882,6 +906,11 @@ module bk_ni_tgt
   a_r_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> |r_wait)
   else $error("bk_ni_tgt: R beat with ID %h for no outstanding read", r_id_q);
+
+  a_cleared_slverr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |(pick & write_q & (w_zero_q | w_cleared_q)) |-> pick_bresp == RESP_SLVERR)
+  else $error("bk_ni_tgt: write with beats cleared by isolation answered without SLVERR");
 
   a_b_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_q |-> |b_wait)

@@ -36,6 +36,8 @@ module bk_ni_tgt_in
   output logic                       w_finish_o,
   output logic                       w_stop_o,
   output logic      [SLOT_IDX_W-1:0] w_stop_slot_o,
+  output logic                       w_cleared_o,
+  output logic      [SLOT_IDX_W-1:0] w_cleared_slot_o,
   output logic                       w_last_taken_o,
   output logic      [SLOT_IDX_W-1:0] w_last_slot_o,
   // W channel toward the slave
@@ -222,6 +224,11 @@ module bk_ni_tgt_in
     end
   end
 
+  // Name the write at the port whose queued beats isolation clears. Every
+  // entry of the burst at the port belongs to the write of entry 0.
+  assign w_cleared_o      = iso_begin && wq_port_burst[1];
+  assign w_cleared_slot_o = wq_slot_q[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_beat_q <= '0;
@@ -325,6 +332,16 @@ module bk_ni_tgt_in
     end
   end
 
+  // Check that the queued beats of the burst at the port share its slot
+  logic port_burst_one_slot;
+
+  always_comb begin
+    port_burst_one_slot = 1'b1;
+    for (int i = 1; i < QUEUE_DEPTH; i++) begin
+      if (wq_port_burst[i] && wq_slot_q[i] != wq_slot_q[0]) port_burst_one_slot = 1'b0;
+    end
+  end
+
   // Assertions
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -336,6 +353,10 @@ module bk_ni_tgt_in
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     w_pop && iso_due && !iso_keep |-> m_wstrb_o == '0)
   else $error("bk_ni_tgt_in: W beat with strobes after isolation began within its burst");
+
+  a_w_cleared_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_cleared_o |-> port_burst_one_slot)
+  else $error("bk_ni_tgt_in: burst at the W port spans two writes");
 
   a_w_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_real |-> req_ej_tlast_i == w_last)

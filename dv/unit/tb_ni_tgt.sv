@@ -33,7 +33,8 @@ module tb_ni_tgt;
     ANSWER_NONE,
     ANSWER_SLAVE,
     ANSWER_TIMEOUT,
-    ANSWER_ISOLATED
+    ANSWER_ISOLATED,
+    ANSWER_CLEARED
   } answer_e;
 
   typedef enum int {
@@ -79,7 +80,9 @@ module tb_ni_tgt;
     int unsigned              w_cycle_seen [$];
     bit                       slave_done;
     int unsigned              done_cycle;
+    int unsigned              done_ticks;
     int unsigned              answer_cycle;
+    axi_resp_e                answer_resp;
     axi_resp_e                bresp;
     answer_e                  answer;
     int unsigned              passed;
@@ -276,6 +279,7 @@ module tb_ni_tgt;
   int unsigned  count_slave;
   int unsigned  count_timeout;
   int unsigned  count_isolated;
+  int unsigned  count_cleared;
   int unsigned  events_timeout;
   int unsigned  events_late;
   int unsigned  events_isolated;
@@ -706,6 +710,7 @@ module tb_ni_tgt;
         end
         r.slave_done = 1'b1;
         r.done_cycle = cycle;
+        r.done_ticks = unpaused_ticks;
         r.bresp      = axi_resp_e'(m_bresp);
       end
       if (!m_bvalid || m_bready) begin
@@ -895,10 +900,28 @@ module tb_ni_tgt;
       bresp = axi_resp_e'(rsp_flits[0][HEAD_W+:AXI_RESP_W]);
       if (rsp_flits.size() != 1) fail("B packet longer than one flit");
       if (rsp_flits[0][FLIT_W-1:HEAD_W+AXI_RESP_W] != '0) fail("B packet with unused bits set");
+      r.answer_resp = bresp;
       if (r.iso) begin
         r.answer = ANSWER_ISOLATED;
         if (bresp != RESP_SLVERR)
           fail($sformatf("isolated write %0d answered %0d", r.number, bresp));
+      end else if (r.w_zero) begin
+        // A beat without strobes reached the slave: SLVERR, by its B or its timeout
+        if (bresp != RESP_SLVERR) begin
+          fail($sformatf(
+               "write %0d with a cleared W beat answered %0s, slave %0s, expected SLVERR",
+               r.number,
+               bresp.name(),
+               r.bresp.name()
+               ));
+        end else if (r.slave_done && r.done_cycle < rsp_offer_cycle
+                     && r.done_ticks - r.run_ticks < timeout) begin
+          r.answer = ANSWER_CLEARED;
+        end else if (timeouts_on) begin
+          r.answer = ANSWER_TIMEOUT;
+        end else begin
+          fail($sformatf("write %0d with a cleared W beat answered before its B", r.number));
+        end
       end else if (r.slave_done && r.done_cycle < rsp_offer_cycle && bresp == r.bresp
                    && !(timeouts_on && bresp == RESP_SLVERR)) begin
         r.answer = ANSWER_SLAVE;
@@ -966,6 +989,7 @@ module tb_ni_tgt;
         end
       end
       ANSWER_ISOLATED: count_isolated++;
+      ANSWER_CLEARED:  count_cleared++;
       default:         ;
     endcase
   endfunction
@@ -1114,6 +1138,7 @@ module tb_ni_tgt;
     count_slave         = 0;
     count_timeout       = 0;
     count_isolated      = 0;
+    count_cleared       = 0;
     events_timeout      = 0;
     events_late         = 0;
     events_isolated     = 0;
@@ -1199,9 +1224,9 @@ module tb_ni_tgt;
     err_percent = 0;
     repeat (4) @(posedge clk);
     $display(
-        "tb_ni_tgt: %s: %0d answered (%0d slave, %0d timeout, %0d isolated), %0d late, %0d isolation",
-        test_name, answered, count_slave, count_timeout, count_isolated, events_late,
-        isolate_pulses);
+        "tb_ni_tgt: %s: %0d answered (%0d slave, %0d timeout, %0d isolated, %0d cleared), %0d late, %0d isolation",
+        test_name, answered, count_slave, count_timeout, count_isolated, count_cleared,
+        events_late, isolate_pulses);
     if (events_timeout != count_timeout) begin
       fail($sformatf("%0d timeout events for %0d timeout answers", events_timeout, count_timeout));
     end
@@ -1546,19 +1571,29 @@ module tb_ni_tgt;
 
   // WREADY held low with one beat of an 8-beat write offered until isolation,
   // with a write of one or two beats behind it. The offered beat keeps its
-  // data and every later beat of its burst leaves without strobes.
+  // data and every later beat of its burst leaves without strobes. A write
+  // with such a beat is answered SLVERR although its slave answers OKAY
+  // first. That holds for the stalled write, which is still streaming up to
+  // beat 5, and for the write behind it, which is stopped while streaming
+  // from beat 6 on unless its single beat is queued whole. Two writes after
+  // isolation reuse the slots and take the slave's answer again.
   task automatic test_wready_offered(int unsigned stall_beat, int unsigned next_beats);
     request_c    stuck;
     request_c    next;
+    request_c    after       [$];
+    answer_e     next_answer;
     int unsigned begin_cycle;
     defaults();
     start($sformatf("WREADY low at beat %0d of 8, %0d-beat write behind", stall_beat, next_beats));
-    timeout_setup(3);
+
+    // Leave room for both B answers before the timeout that isolation starts
+    timeout_setup(6);
     w_zero_allowed = 1'b1;
     w_stall_after  = stall_beat;
     stuck          = write_of(8, tile(4, 2), 1);
     foreach (stuck.wstrb[b]) stuck.wstrb[b] = '1;
     next = write_of(next_beats, tile(4, 2), 2);
+    foreach (next.wstrb[b]) next.wstrb[b] = '1;
     send(stuck);
     send(next);
     begin_cycle = cycle;
@@ -1589,8 +1624,57 @@ module tb_ni_tgt;
              ));
       end
     end
-    if (!(stuck.answer inside {ANSWER_SLAVE, ANSWER_TIMEOUT})) begin
-      fail($sformatf("stalled write answered %0d", stuck.answer));
+
+    // Check the answers against the beats that were cleared
+    if (stall_beat < 7 && stuck.answer != ANSWER_CLEARED) begin
+      fail($sformatf(
+           "stalled write %0d answered %0s (%0s), expected SLVERR after its B",
+           stuck.number,
+           stuck.answer.name(),
+           stuck.answer_resp.name()
+           ));
+    end else if (stall_beat == 7 && (stuck.answer != ANSWER_SLAVE || stuck.answer_resp != RESP_OKAY))
+    begin
+      fail($sformatf(
+           "stalled write %0d with its last beat offered answered %0s (%0s), expected OKAY",
+           stuck.number,
+           stuck.answer.name(),
+           stuck.answer_resp.name()
+           ));
+    end
+    if (stall_beat < 6) next_answer = ANSWER_ISOLATED;
+    else if (stall_beat == 7 && next_beats == 1) next_answer = ANSWER_SLAVE;
+    else next_answer = ANSWER_CLEARED;
+    if (next.answer != next_answer) begin
+      fail($sformatf(
+           "write %0d behind answered %0s (%0s), expected %0s",
+           next.number,
+           next.answer.name(),
+           next.answer_resp.name(),
+           next_answer.name()
+           ));
+    end
+    if (next_answer == ANSWER_SLAVE && next.w_zero) fail("queued write behind lost its strobes");
+    if (events_timeout != 0) fail($sformatf("%0d timeouts", events_timeout));
+    end_isolation();
+    report();
+
+    // Reuse the slots, which answer as the slave does again
+    for (int n = 0; n < 2; n++) begin
+      after.push_back(write_of(n + 1, tile(4, 2), n));
+      send(after[n]);
+    end
+    drain(2000);
+    foreach (after[i]) begin
+      if (after[i].answer != ANSWER_SLAVE) begin
+        fail($sformatf(
+             "write %0d after isolation answered %0s (%0s), slave %0s",
+             after[i].number,
+             after[i].answer.name(),
+             after[i].answer_resp.name(),
+             after[i].bresp.name()
+             ));
+      end
     end
     report();
     reset_all();
