@@ -1079,10 +1079,11 @@ Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults (deliberate test bugs) drawn
-with ``shuf`` across the units from a fixed operator list, half in control
-logic, 30 in all when every unit has its share. ``dv/mutants/run.py`` applies
-each to a copy of the RTL and runs the test named in its row. A build error or
-a wall-clock time-out is reported as such, never as a kill. A unit's rows join
+with ``shuf`` across the units from a fixed operator list. The mesh and the
+network interface each have a share of 30 counted rows, half of them in
+control logic. ``dv/mutants/run.py`` applies each to a copy of the RTL and
+runs the test named in its row. A build error or a wall-clock time-out is
+reported as such, never as a kill. A unit's rows join
 ``make test`` once the unit's own tests pass. A row marked equivalent runs no
 test. ``dv/mutants/equiv.py`` instead proves the faulty module equal to the
 original on every output and register, given the invariant of the row's
@@ -1091,7 +1092,13 @@ step counter).
 
 The draw reads the logic lines of each unit and leaves out declarations,
 comments, instances, assertions, code for simulation only, and conditions on
-the reset, parameters or generate indices alone. It orders the lines with
+the reset, parameters or generate indices alone. It also leaves out the lines
+that feed only checks, as synthesis judges them: a line is left out when none
+of the names that it writes survives in the netlist that Yosys keeps once the
+assertions are stripped and the logic without a path to an output is removed.
+A fault there changes no gate of the chip. A row whose line is found to feed
+only checks stays in the table and still runs, but no longer counts toward
+its share, and the draw adds a row in its place. The draw orders the lines with
 ``shuf`` from a random source derived from the unit's name, so the draw
 repeats on the same RTL. For each line in that order it lists every change
 that the operators allow, orders those with ``shuf`` as well, and takes the
@@ -1100,13 +1107,35 @@ is skipped. Later draws only add rows, for a unit short of its share, and a
 row leaves the table only when its fault does not build or its line is gone.
 
 A fault is killed when its test fails on the changed copy, by a check, an
-assertion or its cycle watchdog. A known-issue mark on the test is ignored
-there, and every test is first run on the unchanged RTL, whose failure
-leaves the row without a verdict. A test's wall-clock limit is five times its
-run on the unchanged RTL, at least two minutes. At most two rows may be
-waived as equivalent, each with its reason in the table. A survivor needs a
+assertion or its cycle watchdog. Every test is first run on the unchanged
+RTL, whose failure leaves the row without a verdict. A test with a
+known-issue mark keeps it, so it may end ``KNOWN`` on the unchanged RTL, and
+it kills a fault only by failing beyond its mark. A test's wall-clock limit
+is five times its run on the unchanged RTL, at least two minutes. At most
+two rows may be waived as equivalent, each with its reason in the table. A survivor needs a
 new test or a proof that it is equivalent, and until then it is marked in the
 table and listed as a known issue.
+
+The table holds these rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Rows
+     - Counted
+     - Counted in control logic
+     - Not counted
+   * - Mesh
+     - 32
+     - 30
+     - 15
+     - M35 (feeds only checks), M71 (written by hand)
+   * - Network interface
+     - 33
+     - 30
+     - 15
+     - M47, M59 and M63 (feed only checks)
 
 Harvest patterns
 ----------------
@@ -1296,8 +1325,9 @@ of the packet format's ceiling of 16/19 instead.
        table, ``WREADY`` stuck mid-burst (released later or not),
        ``WREADY`` held at each beat of an 8-beat write until isolation with
        the strobes of every later beat and the answers of that write and of
-       the write behind it checked, ``ARREADY`` and ``AWREADY`` held low, timers held in a pause, reset in
-       traffic, zero-load latency and read and write bandwidth
+       the write behind it checked, ``ARREADY`` and ``AWREADY`` held low,
+       timers held in a pause, reset in traffic, zero-load latency and read
+       and write bandwidth
    * - ``ram_sizes``
      - ``bk_ram`` at 13 sizes, flop and macro builds, with random reads and
        writes

@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import os
 import re
 import shutil
 import subprocess
@@ -226,726 +227,147 @@ def logic_lines(text_lines):
     return selected, code_lines
 
 
-# Check-only feeds
+# Lines that feed only checks
 
-TOKEN = re.compile(r"""
-    (?P<space>\s+)
-  | (?P<number>\d[\d_]*\s*'[sS]?[bBoOdDhH]\s*[\w?]+|'[sS]?[bBoOdDhH]\s*[\w?]+|'[01xXzZ]\b|\d[\d_]*(?:\.\d+)?)
-  | (?P<name>[A-Za-z_][\w$]*)
-  | (?P<system>\$[A-Za-z_]\w*)
-  | (?P<directive>`\w+)
-  | (?P<operator><<<=|>>>=|<<=|>>=|===|!==|==\?|!=\?|\|->|\|=>|->|\#\#|::|\+:|-:|<=|>=|==|!=|&&|\|\||\+\+|--
-                  |\+=|-=|\*=|/=|%=|&=|\|=|\^=|~&|~\||~\^|\^~|\*\*|<<<|>>>|<<|>>|.)
-""", re.VERBOSE)
-ASSIGN_OPERATORS = {"=", "<=", "+=", "-=", "*=", "/=", "%=", "&=", "|=", "^=", "<<=", ">>=", "<<<=",
-                    ">>>="}
-PROCEDURES = {"always", "always_ff", "always_comb", "always_latch", "initial", "final"}
-CHECK_WORDS = {"assert", "assume", "cover", "restrict", "expect"}
-VARIABLE_TYPES = {"logic", "wire", "reg", "bit", "byte", "int", "integer", "longint", "shortint",
-                  "var", "automatic", "static", "const", "signed", "unsigned", "genvar"}
-SKIPPED_ITEMS = {"import", "typedef", "localparam", "parameter", "genvar", "export", "timeunit",
-                 "timeprecision"}
-ENDS = {"property": "endproperty", "sequence": "endsequence", "clocking": "endclocking",
-        "covergroup": "endgroup", "checker": "endchecker"}
-CHECK = "<check>"
-ROOT_NODE = "<root>"
+STRIP = ROOT / "dv" / "formal" / "strip_sva.py"
+
+# Builds that synthesis judges, with their tops, sizes and file lists
+SYNTHESIS = {
+    "mesh": (MESH_BUILD[0], "-G COLS=3 -G ROWS=3 -G FLIT_W=64", MESH_BUILD[1]),
+    "axi": (AXI_BUILD[0], "-G COLS=2 -G ROWS=2 -G DATA_W=64 -G FLIT_W=72", AXI_BUILD[1]),
+}
+WRITTEN = re.compile(r"(?:^|[;:)]|\bassign\b|\bbegin\b|\belse\b)\s*([A-Za-z_]\w*)"
+                     r"(?:\s*\[[^\]]*\]|\s*\.\s*\w+)*\s*(?:<=|[-+*/%&|^]?=)(?!=)")
 
 
-class Token:
-    def __init__(self, kind, text, line):
-        self.kind = kind
-        self.text = text
-        self.line = line
+def written_names(code):
+    """Names on the left-hand side of the assignments of a line"""
+    return sorted({match.group(1) for match in WRITTEN.finditer(code)} - KEYWORDS)
 
 
-def tokens_of(text_lines):
-    """Tokens of a file without comments, strings and code for simulation only"""
-    code_lines = blank_comments(text_lines)
-    kept = []
-    defines = []
-    translate_off = False
-    for raw, code in zip(text_lines, code_lines):
-        if "translate_off" in raw or "synthesis_off" in raw:
-            translate_off = True
-        if "translate_on" in raw or "synthesis_on" in raw:
-            translate_off = False
-            kept.append("")
-            continue
-        if re.match(r"\s*`(ifdef|ifndef)\b", code):
-            defines.append(bool(SIMULATION_ONLY.search(code)))
-            code = ""
-        elif re.match(r"\s*`(else|elsif)\b", code):
-            defines[-1:] = [False] * len(defines[-1:])
-            code = ""
-        elif re.match(r"\s*`endif\b", code):
-            defines[-1:] = []
-            code = ""
-        kept.append("" if translate_off or any(defines) else code)
-    text = re.sub(r'"(?:\\.|[^"\\\n])*"', '""', "\n".join(kept))
-    tokens = []
-    line = 1
-    for match in TOKEN.finditer(text):
-        kind = match.lastgroup
-        if kind != "space":
-            tokens.append(Token(kind, match.group(), line))
-        line += match.group().count("\n")
-    return tokens
+class Synthesis:
+    """Names of each module that synthesis keeps once the checks are taken out"""
 
+    def __init__(self, folder):
+        self.folder = folder
+        self.kept = None
+        self.lines = {}
 
-class Construct:
-    """A piece of logic: the names it writes, the names it reads and the lines it stands on"""
+    def run(self, build):
+        top, parameters, lists = SYNTHESIS[build]
+        folder = self.folder / build
+        files = " ".join(f"-F rtl/{name}" for name in lists)
+        script = "; ".join([
+            f"read_slang --keep-hierarchy --disable-instance-caching --top {top} {parameters} "
+            f"{files}",
+            f"hierarchy -top {top}",
+            "tee -q -o modules.txt ls",
+            "proc -noopt",
+            "chformal -remove",
+            "delete t:$print",
+            "flatten",
+            "opt_clean",
+            "tee -q -o netlist.txt select -list w:* c:* m:*",
+        ])
 
-    def __init__(self, sources=()):
-        self.targets = set()
-        self.sources = set(sources)
-        self.lines = set()
+        # Reuse the last result while the RTL and the script are unchanged
+        digest = hashlib.sha256(script.encode() + STRIP.read_bytes())
+        for path in sorted((ROOT / "rtl").rglob("*")):
+            if path.is_file():
+                digest.update(str(path.relative_to(ROOT)).encode() + path.read_bytes())
+        stamp = folder / "key"
+        if stamp.exists() and stamp.read_text() == digest.hexdigest():
+            print(f"draw: {build} build: synthesis result of {folder} is current")
+            return self.survivors(folder, top)
 
+        # Copy the RTL without its concurrent assertions and cover points
+        if folder.exists():
+            shutil.rmtree(folder)
+        shutil.copytree(ROOT / "rtl", folder / "rtl")
+        for directory in sorted({path.parent for path in (folder / "rtl").rglob("*.sv")}):
+            sources = sorted(str(path) for path in directory.glob("*.sv"))
+            result = subprocess.run([sys.executable, str(STRIP), "--out", str(directory)] + sources,
+                                    capture_output=True, text=True)
+            if result.returncode != 0:
+                sys.exit(f"draw: {result.stderr.strip() or 'strip_sva failed'}")
 
-class Module:
-    def __init__(self, name, path):
-        self.name = name
-        self.path = path
-        self.ports = {}
-        self.constructs = []
-        self.instances = []
-        self.live = None
-
-
-class Parser:
-    """Statement-level reader of the synthesizable subset that the RTL uses.
-
-    Each assignment, condition, case item and instance connection becomes a construct with the
-    names it writes and reads. A condition writes every name that the statements under it write.
-    Checks (concurrent and immediate assertions, cover points, properties, system tasks such as
-    $error, initial and final blocks) write the check node only. A statement that the reader
-    does not recognise writes the root node, so it is always counted as taped-out logic.
-    """
-
-    def __init__(self, tokens, path):
-        self.tokens = tokens
-        self.path = path
-        self.index = 0
-        self.module = None
-        self.modules = []
-        self.controls = []
-        self.function = None
-
-    # Token access
-
-    def peek(self, offset=0):
-        index = self.index + offset
-        return self.tokens[index] if index < len(self.tokens) else None
-
-    def text(self, offset=0):
-        token = self.peek(offset)
-        return token.text if token else ""
-
-    def take(self):
-        token = self.peek()
-        self.index += 1
-        return token
-
-    def group_end(self, start):
-        """Index past the bracket group that opens at start"""
-        depth = 0
-        for index in range(start, len(self.tokens)):
-            text = self.tokens[index].text
-            if text in OPEN:
-                depth += 1
-            elif text in CLOSE:
-                depth -= 1
-                if depth == 0:
-                    return index + 1
-        raise ValueError(f"unbalanced bracket on line {self.tokens[start].line}")
-
-    def statement_end(self, start):
-        """Index past the ';' that ends the statement at start, at bracket depth zero"""
-        index = start
-        while index < len(self.tokens):
-            text = self.tokens[index].text
-            if text in OPEN:
-                index = self.group_end(index)
-                continue
-            if text == ";":
-                return index + 1
-            index += 1
-        raise ValueError(f"statement without ';' from line {self.tokens[start].line}")
-
-    def skip_to_word(self, word):
-        while self.peek() and self.text() != word:
-            self.index += 1
-        self.index += 1
-        self.skip_label()
-
-    def skip_label(self):
-        if self.text() == ":" and self.peek(1) and self.peek(1).kind == "name":
-            self.index += 2
-
-    # Names
+        # Yosys hangs in abc with a long TMPDIR, so give it /tmp
+        print(f"draw: {build} build: in {folder}: yosys -q -l yosys.log -p '{script}'", flush=True)
+        if shutil.which("yosys") is None:
+            sys.exit("draw: yosys is not on PATH")
+        result = subprocess.run(["yosys", "-q", "-l", "yosys.log", "-p", script], cwd=folder,
+                                env=dict(os.environ, TMPDIR="/tmp"), capture_output=True, text=True)
+        if result.returncode != 0:
+            log = (folder / "yosys.log").read_text() if (folder / "yosys.log").exists() else ""
+            errors = [line for line in log.splitlines() if "error" in line.lower()][:20]
+            sys.exit(f"draw: synthesis of the {build} build failed:\n"
+                     + "\n".join(errors or [result.stderr.strip()]))
+        stamp.write_text(digest.hexdigest())
+        return self.survivors(folder, top)
 
     @staticmethod
-    def names(tokens):
-        found = set()
-        for position, token in enumerate(tokens):
-            if token.kind != "name" or token.text in KEYWORDS or token.text in VARIABLE_TYPES:
+    def survivors(folder, top):
+        """Map each module in the build to the names that survive in any of its instances"""
+        instances = {"": top}
+        for line in (folder / "modules.txt").read_text().splitlines():
+            module, _, path = line.strip().partition("$")
+            if path.startswith(top + "."):
+                instances[path[len(top) + 1:]] = module
+        names = {module: set() for module in instances.values()}
+        for line in (folder / "netlist.txt").read_text().splitlines():
+            entry = line.partition("/")[2].replace("$flatten\\", "").replace("\\", "")
+            parts = entry.replace("$driver$", "").split(".")
+            cut = len(parts) - 1
+            while ".".join(parts[:cut]) not in instances:
+                cut -= 1
+            names[instances[".".join(parts[:cut])]].update(re.sub(r"\[[^\]]*\]", "", part)
+                                                           for part in parts[cut:])
+        return names
+
+    def check_only_lines(self, file_name):
+        """Map each line of a file that writes names, none of which survives, to those names"""
+        if file_name in self.lines:
+            return self.lines[file_name]
+        if self.kept is None:
+            self.kept = [self.run(build) for build in SYNTHESIS]
+        text = (ROOT / "rtl" / file_name).read_text()
+        match = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE)
+        builds = [kept[match.group(1)] for kept in self.kept if match and match.group(1) in kept]
+        if not builds:
+            sys.exit(f"draw: no synthesis build holds the module of {file_name}")
+        kept = set().union(*builds)
+
+        # Note the names that each line writes
+        writes = {}
+        blocks = []
+        pending = []
+        function = False
+        for index, code in enumerate(blank_comments(text.splitlines())):
+            # Skip functions and tasks, whose logic is judged where they are called
+            if re.search(r"\b(function|task)\b", code):
+                function = True
+            if function:
+                function = not re.search(r"\bend(function|task)\b", code)
                 continue
-            before = tokens[position - 1].text if position else ""
-            after = tokens[position + 1].text if position + 1 < len(tokens) else ""
-            if before in (".", "::") or after == "::":
-                continue
-            found.add(token.text)
+            # Give a statement's names to its continued lines, and a block's to its condition
+            names = written_names(code) or pending
+            pending = names if ";" not in code else []
+            writes.setdefault(index, set()).update(names)
+            for _, under in blocks:
+                under.update(names)
+            for word in re.findall(r"\b(?:begin|end)\b", code):
+                if word == "begin":
+                    condition = re.search(r"\b(if|else)\b|^\s*[\w':, ]+:\s*begin", code)
+                    blocks.append((index if condition else None, set()))
+                elif blocks:
+                    opener, under = blocks.pop()
+                    if opener is not None:
+                        writes[opener].update(under)
+
+        found = {index + 1: sorted(names) for index, names in writes.items()
+                 if names and not kept.intersection(names)}
+        self.lines[file_name] = found
         return found
-
-    @staticmethod
-    def written(tokens):
-        """Names written by the left-hand side of an assignment, and names read by its indices"""
-        targets = set()
-        sources = set()
-        depth = 0
-        for position, token in enumerate(tokens):
-            if token.text == "[":
-                depth += 1
-            elif token.text == "]":
-                depth -= 1
-            elif token.kind == "name":
-                before = tokens[position - 1].text if position else ""
-                if before in (".", "::") or token.text in KEYWORDS:
-                    continue
-                (sources if depth else targets).add(token.text)
-        return targets, sources
-
-    def add(self, construct, tokens, targets=None):
-        construct.lines.update(token.line for token in tokens)
-        if targets is not None:
-            self.write(construct, targets)
-        self.module.constructs.append(construct)
-        return construct
-
-    def write(self, construct, targets):
-        construct.targets.update(targets)
-        for control in self.controls:
-            control.targets.update(targets)
-
-    def check(self, start):
-        """Record the tokens from start to here as a check"""
-        self.add(Construct(), self.tokens[start:self.index], {CHECK})
-
-    def unknown(self, start):
-        """Record a statement the reader does not know as taped-out logic that reads its names"""
-        tokens = self.tokens[start:self.index]
-        self.add(Construct(self.names(tokens)), tokens, {ROOT_NODE})
-
-    # Files and modules
-
-    def parse(self):
-        while self.peek():
-            if self.text() in ("module", "macromodule"):
-                self.parse_module()
-            elif self.text() in ("package", "interface", "program"):
-                self.skip_to_word("end" + self.text())
-            else:
-                self.index += 1
-        return self.modules
-
-    def parse_module(self):
-        self.index += 1
-        self.module = Module(self.take().text, self.path)
-        self.modules.append(self.module)
-        while self.text() == "import":
-            self.index = self.statement_end(self.index)
-        if self.text() == "#":
-            self.index = self.group_end(self.index + 1)
-        if self.text() == "(":
-            end = self.group_end(self.index)
-            self.parse_ports(self.tokens[self.index + 1:end - 1])
-            self.index = end
-        self.index = self.statement_end(self.index)
-        self.parse_items(("endmodule",))
-        self.index += 1
-        self.skip_label()
-
-    def parse_ports(self, tokens):
-        direction = None
-        segment = []
-        depth = 0
-        for token in tokens + [Token("operator", ",", 0)]:
-            if token.text in OPEN:
-                depth += 1
-            elif token.text in CLOSE:
-                depth -= 1
-            if token.text == "," and depth == 0:
-                names = [item.text for item in segment if item.kind == "name"]
-                words = set(names)
-                for word in ("input", "output", "inout", "ref"):
-                    if word in words:
-                        direction = word
-                level = 0
-                name = None
-                for item in segment:
-                    if item.text in OPEN:
-                        level += 1
-                    elif item.text in CLOSE:
-                        level -= 1
-                    elif item.text == "=" and level == 0:
-                        break
-                    elif item.kind == "name" and level == 0:
-                        name = item.text
-                if name and direction:
-                    self.module.ports[name] = direction
-                segment = []
-            else:
-                segment.append(token)
-
-    # Module items
-
-    def parse_items(self, stops):
-        while self.peek() and self.text() not in stops:
-            self.parse_item()
-
-    def parse_block_items(self):
-        if self.text() == "begin":
-            self.index += 1
-            self.skip_label()
-            self.parse_items(("end",))
-            self.index += 1
-            self.skip_label()
-        else:
-            self.parse_item()
-
-    def parse_item(self):
-        start = self.index
-        word = self.text()
-        if word in (";", "generate", "endgenerate"):
-            self.index += 1
-        elif self.peek().kind == "directive":
-            line = self.peek().line
-            while self.peek() and self.peek().line == line:
-                self.index += 1
-        elif word == "begin":
-            self.parse_block_items()
-        elif word in SKIPPED_ITEMS:
-            self.index = self.statement_end(self.index)
-        elif word in ENDS:
-            self.skip_to_word(ENDS[word])
-            self.check(start)
-        elif word == "default" and self.text(1) in ("clocking", "disable"):
-            if self.text(1) == "clocking":
-                self.skip_to_word("endclocking")
-            else:
-                self.index = self.statement_end(self.index)
-            self.check(start)
-        elif word in ("function", "task"):
-            self.parse_function()
-        elif word == "assign":
-            self.parse_assign()
-        elif word in PROCEDURES:
-            self.index += 1
-            if self.text() == "@":
-                self.index += 1
-                self.index = self.group_end(self.index) if self.text() == "(" else self.index + 1
-            tokens = self.tokens[start:self.index]
-            self.controls.append(self.add(Construct(self.names(tokens)), tokens))
-            self.parse_statement(checking=word in ("initial", "final"))
-            self.controls.pop()
-        elif word in CHECK_WORDS or (self.text(1) == ":" and self.text(2) in CHECK_WORDS):
-            self.parse_statement(checking=True)
-        elif word == "if":
-            self.parse_generate_if()
-        elif word == "for":
-            self.index += 1
-            self.index = self.group_end(self.index)
-            self.parse_block_items()
-        elif word in ("case", "casez", "casex"):
-            self.parse_case(generate=True)
-        elif self.peek().kind == "system":
-            self.index = self.statement_end(self.index)
-            self.check(start)
-        elif word in ("end", "else", "endcase", "endfunction", "endtask", "join"):
-            raise ValueError(f"unexpected '{word}' on line {self.peek().line}")
-        elif self.peek().kind == "name":
-            self.parse_declaration_or_instance()
-        else:
-            self.index = self.statement_end(self.index)
-            self.unknown(start)
-
-    def parse_function(self):
-        start = self.index
-        header_end = self.statement_end(self.index)
-        header = self.tokens[start:header_end]
-        opening = next((position for position, token in enumerate(header) if token.text in "(;"), 0)
-        name = header[opening - 1].text
-        closing = "end" + self.text()
-        self.index = header_end
-        outer_controls, outer_function = self.controls, self.function
-        self.controls, self.function = [], name
-        self.add(Construct(), header, {name})
-        while self.peek() and self.text() != closing:
-            self.parse_statement()
-        self.index += 1
-        self.skip_label()
-        self.controls, self.function = outer_controls, outer_function
-
-    def parse_assign(self):
-        self.index += 1
-        end = self.statement_end(self.index)
-        depth = 0
-        part = [self.tokens[self.index - 1]]
-        for token in self.tokens[self.index:end]:
-            if token.text in OPEN:
-                depth += 1
-            elif token.text in CLOSE:
-                depth -= 1
-            if token.text in (",", ";") and depth == 0:
-                if not self.assignment(part, "="):
-                    raise ValueError(f"assign without '=' on line {part[0].line}")
-                part = []
-            else:
-                part.append(token)
-        self.index = end
-
-    def assignment(self, tokens, operator_text=None):
-        """Record an assignment statement; return False when it has no assignment operator"""
-        depth = 0
-        for position, token in enumerate(tokens):
-            if token.text in OPEN:
-                depth += 1
-            elif token.text in CLOSE:
-                depth -= 1
-            elif depth == 0 and (token.text in ASSIGN_OPERATORS if operator_text is None
-                                 else token.text == operator_text):
-                targets, index_names = self.written(tokens[:position])
-                sources = index_names | self.names(tokens[position + 1:])
-                if token.text != "=" and token.text != "<=":
-                    sources |= targets
-                self.add(Construct(sources), tokens, targets)
-                return True
-            elif depth == 0 and token.text in ("++", "--"):
-                targets, index_names = self.written([item for item in tokens if item is not token])
-                self.add(Construct(targets | index_names), tokens, targets)
-                return True
-        return False
-
-    def parse_generate_if(self):
-        control = Construct()
-        start = self.index
-        self.index += 1
-        self.index = self.group_end(self.index)
-        self.add(control, self.tokens[start:self.index])
-        self.controls.append(control)
-        self.parse_block_items()
-        if self.text() == "else":
-            control.lines.add(self.peek().line)
-            self.index += 1
-            if self.text() == "if":
-                self.parse_generate_if()
-            else:
-                self.parse_block_items()
-        self.controls.pop()
-
-    def parse_declaration_or_instance(self):
-        start = self.index
-        end = self.statement_end(self.index)
-        tokens = self.tokens[start:end]
-        position = 0
-        if len(tokens) > 2 and tokens[1].text == "::":
-            position = 2
-        position += 1
-        if position < len(tokens) and tokens[position].text == "#":
-            position = self.group_end(start + position + 1) - start
-        if (position + 1 < len(tokens) and tokens[position].kind == "name"
-                and tokens[position + 1].text == "("):
-            self.parse_instance(tokens[0].text, tokens, position)
-            self.index = end
-            return
-        self.index = end
-        self.declaration(tokens)
-
-    def declaration(self, tokens):
-        """Record the initial values of a declaration, which are assignments"""
-        depth = 0
-        part = []
-        for token in tokens:
-            if token.text in OPEN:
-                depth += 1
-            elif token.text in CLOSE:
-                depth -= 1
-            if token.text in (",", ";") and depth == 0:
-                if any(item.text == "=" for item in part):
-                    equals = next(index for index, item in enumerate(part) if item.text == "=")
-                    name = [item for item in part[:equals] if item.kind == "name"][-1:]
-                    self.add(Construct(self.names(part[equals + 1:])), part,
-                             {name[0].text} if name else {ROOT_NODE})
-                part = []
-            else:
-                part.append(token)
-
-    def parse_instance(self, module_name, tokens, position):
-        node = f"<instance {len(self.module.instances)}>"
-        header = Construct()
-        self.add(header, tokens[:position + 2], {node})
-        connections = []
-        inner = tokens[position + 2:-2]
-        depth = 0
-        part = []
-        for token in inner + [Token("operator", ",", 0)]:
-            if token.text in OPEN:
-                depth += 1
-            elif token.text in CLOSE:
-                depth -= 1
-            if token.text == "," and depth == 0:
-                if part and part[0].text == "." and len(part) > 1 and part[1].text != "*":
-                    port = part[1].text
-                    expression = part[2:] if len(part) > 2 else [part[1]]
-                    construct = Construct(self.names(expression))
-                    self.add(construct, part)
-                    connections.append((port, construct))
-                elif part:
-                    construct = Construct(self.names(part))
-                    self.add(construct, part)
-                    connections.append((None, construct))
-                part = []
-            else:
-                part.append(token)
-        self.module.instances.append((module_name, node, header, connections, list(self.controls)))
-
-    # Procedural statements
-
-    def parse_statement(self, checking=False):
-        start = self.index
-        word = self.text()
-        if word in ("unique", "unique0", "priority"):
-            self.index += 1
-            word = self.text()
-        if self.peek() is None:
-            return
-        if word == "begin" or word == "fork":
-            self.index += 1
-            self.skip_label()
-            closing = ("end",) if word == "begin" else ("join", "join_any", "join_none")
-            while self.peek() and self.text() not in closing:
-                self.parse_statement(checking)
-            self.index += 1
-            self.skip_label()
-        elif word == ";":
-            self.index += 1
-        elif word in ("end", "else", "endcase", "endmodule", "endfunction", "endtask"):
-            raise ValueError(f"unexpected '{word}' on line {self.peek().line}")
-        elif checking or word in CHECK_WORDS or (self.text(1) == ":" and self.text(2) in CHECK_WORDS):
-            self.parse_check(start)
-        elif word == "if":
-            self.parse_if(start)
-        elif word in ("case", "casez", "casex"):
-            self.parse_case(generate=False, start=start)
-        elif word in ("for", "while", "repeat", "foreach"):
-            control = Construct()
-            self.index += 1
-            self.index = self.group_end(self.index)
-            tokens = self.tokens[start:self.index]
-            control.sources = self.names(tokens)
-            self.add(control, tokens)
-            self.controls.append(control)
-            self.parse_statement()
-            self.controls.pop()
-        elif word in ("forever", "do"):
-            self.index += 1
-            self.parse_statement()
-        elif word in ("@", "#"):
-            self.index += 1
-            self.index = self.group_end(self.index) if self.text() == "(" else self.index + 1
-            self.parse_statement()
-        elif word in ("break", "continue"):
-            self.index = self.statement_end(self.index)
-        elif word == "return":
-            self.index = self.statement_end(self.index)
-            tokens = self.tokens[start:self.index]
-            self.add(Construct(self.names(tokens)), tokens, {self.function or ROOT_NODE})
-        elif self.peek().kind == "system":
-            self.index = self.statement_end(self.index)
-            self.check(start)
-        elif word in VARIABLE_TYPES or (self.peek().kind == "name" and self.peek(1)
-                                        and (self.peek(1).kind == "name" or self.text(1) == "::")):
-            self.index = self.statement_end(self.index)
-            self.declaration(self.tokens[start:self.index])
-        else:
-            self.index = self.statement_end(self.index)
-            if not self.assignment(self.tokens[start:self.index - 1]):
-                self.unknown(start)
-
-    def parse_check(self, start):
-        """Skip an assertion, a cover point or any statement under a check"""
-        if self.text(1) == ":" and self.text(2) in CHECK_WORDS:
-            self.index += 2
-        if self.text() in CHECK_WORDS:
-            self.index += 1
-            while self.text() in ("property", "final", "#", "0"):
-                self.index += 1
-            self.index = self.group_end(self.index)
-            if self.text() == ";":
-                self.index += 1
-            else:
-                if self.text() != "else":
-                    self.parse_statement(checking=True)
-                if self.text() == "else":
-                    self.index += 1
-                    self.parse_statement(checking=True)
-            self.check(start)
-            return
-        word = self.text()
-        if word in ("begin", "if", "case", "casez", "casex", "for", "while", "repeat", "foreach"):
-            if word == "begin":
-                self.index += 1
-                self.skip_label()
-                while self.peek() and self.text() != "end":
-                    self.parse_statement(checking=True)
-                self.index += 1
-                self.skip_label()
-            elif word in ("case", "casez", "casex"):
-                self.skip_to_word("endcase")
-            else:
-                self.index += 1
-                self.index = self.group_end(self.index)
-                self.parse_statement(checking=True)
-                if word == "if" and self.text() == "else":
-                    self.index += 1
-                    self.parse_statement(checking=True)
-        else:
-            self.index = self.statement_end(self.index)
-        self.check(start)
-
-    def parse_if(self, start):
-        self.index += 1
-        self.index = self.group_end(self.index)
-        tokens = self.tokens[start:self.index]
-        control = self.add(Construct(self.names(tokens)), tokens)
-        self.controls.append(control)
-        self.parse_statement()
-        if self.text() == "else":
-            control.lines.add(self.peek().line)
-            self.index += 1
-            self.parse_statement()
-        self.controls.pop()
-
-    def parse_case(self, generate, start=None):
-        start = self.index if start is None else start
-        self.index += 1
-        self.index = self.group_end(self.index)
-        if self.text() == "inside":
-            self.index += 1
-        tokens = self.tokens[start:self.index]
-        control = self.add(Construct(self.names(tokens)), tokens)
-        self.controls.append(control)
-        while self.peek() and self.text() != "endcase":
-            label_start = self.index
-            if self.text() == "default":
-                self.index += 1
-                if self.text() == ":":
-                    self.index += 1
-            else:
-                depth = 0
-                while self.peek():
-                    text = self.text()
-                    if text in OPEN:
-                        depth += 1
-                    elif text in CLOSE:
-                        depth -= 1
-                    elif text == ":" and depth == 0:
-                        break
-                    self.index += 1
-                self.index += 1
-            label = self.tokens[label_start:self.index]
-            item = self.add(Construct(self.names(label) | control.sources), label)
-            self.controls.append(item)
-            if generate:
-                self.parse_block_items()
-            else:
-                self.parse_statement()
-            self.controls.pop()
-        control.lines.add(self.peek().line if self.peek() else 0)
-        self.index += 1
-        self.controls.pop()
-
-
-def rtl_modules(rtl):
-    modules = {}
-    for path in sorted(Path(rtl).glob("*.sv")):
-        parser = Parser(tokens_of(path.read_text().splitlines()), path.name)
-        try:
-            found = parser.parse()
-        except (ValueError, IndexError, AttributeError) as error:
-            sys.exit(f"draw: cannot read {path}: {error}")
-        for module in found:
-            modules[module.name] = module
-    return modules
-
-
-def live_names(module, modules, stack=()):
-    """Names of a module that reach an output port, an instance that keeps them or other logic"""
-    if module.live is not None:
-        return module.live
-    feeds = {}
-    for construct in module.constructs:
-        for target in construct.targets:
-            feeds.setdefault(target, set()).update(construct.sources)
-
-    # An instance keeps the nets on its inputs that reach logic in the child module
-    roots = {ROOT_NODE} | {name for name, direction in module.ports.items()
-                           if direction in ("output", "inout", "ref")}
-    for child_name, node, header, connections, controls in module.instances:
-        child = modules.get(child_name)
-        child_live = None
-        if child is not None and child_name not in stack:
-            child_live = live_names(child, modules, stack + (module.name,))
-        keeps = child_live is None or any(port is None for port, _ in connections)
-        for port, construct in connections:
-            direction = child.ports.get(port) if child is not None else None
-            if child_live is None or direction is None or direction in ("inout", "ref"):
-                keeps = True
-                construct.targets.add(node)
-            elif direction == "input":
-                construct.targets.add(node if port in child_live else CHECK)
-                keeps = keeps or port in child_live
-            else:
-                construct.targets.update(construct.sources)
-                construct.sources = set()
-            for control in controls:
-                control.targets.update(construct.targets)
-            if node in construct.targets:
-                feeds.setdefault(node, set()).update(construct.sources)
-        if keeps:
-            roots.add(node)
-
-    live = set()
-    work = list(roots)
-    while work:
-        name = work.pop()
-        if name in live:
-            continue
-        live.add(name)
-        work.extend(feeds.get(name, ()))
-    module.live = live
-    return live
-
-
-LINE_TARGETS = {}
-
-
-def check_only_lines(rtl, file_name):
-    """Map each line of a file whose logic reaches only checks to the names it writes"""
-    key = str(Path(rtl).resolve())
-    if key not in LINE_TARGETS:
-        modules = rtl_modules(rtl)
-        lines = {}
-        for module in modules.values():
-            live = live_names(module, modules)
-            for construct in module.constructs:
-                for line in construct.lines:
-                    entry = lines.setdefault((module.path, line), [set(), False])
-                    entry[0].update(construct.targets)
-                    entry[1] = entry[1] or bool(construct.targets & live)
-        LINE_TARGETS[key] = lines
-    return {line: sorted(name for name in targets if not name.startswith("<")) or ["checks"]
-            for (path, line), (targets, alive) in LINE_TARGETS[key].items()
-            if path == file_name and targets and not alive}
 
 
 # Operators
@@ -1132,7 +554,7 @@ def load_operators(path):
     return operators
 
 
-def candidates_of(rtl, files, operators, left_out=None):
+def candidates_of(rtl, files, operators, synthesis, left_out=None):
     """Map file:line to the line's text and every change that the operators allow.
 
     Lines whose logic reaches only checks go to left_out instead, with the names they write.
@@ -1144,7 +566,7 @@ def candidates_of(rtl, files, operators, left_out=None):
             continue
         text_lines = path.read_text().splitlines()
         indices, code_lines = logic_lines(text_lines)
-        check_only = check_only_lines(rtl, file_name)
+        check_only = synthesis.check_only_lines(file_name)
         for index in indices:
             line = text_lines[index]
             variants = [(name, kind, new.strip())
@@ -1233,7 +655,7 @@ def builds(rtl, file_name, line_number, new_text, work):
     return result.returncode == 0
 
 
-def draw(args, operators, rows, dropped, work):
+def draw(args, operators, synthesis, rows, dropped, work):
     rtl = ROOT / "rtl"
     numbers = [int(row["id"][1:]) for row in rows + dropped if re.fullmatch(r"M\d+", row.get("id", ""))]
     number = max(numbers, default=0) + 1
@@ -1248,7 +670,7 @@ def draw(args, operators, rows, dropped, work):
         }
         used = {(Path(row["file"]).name, row["old"]) for row in rows + dropped}
         left_out = {}
-        candidates = candidates_of(rtl, files, operators, left_out)
+        candidates = candidates_of(rtl, files, operators, synthesis, left_out)
         print(f"draw: {unit}: {len(candidates)} candidate lines, {len(left_out)} left out that "
               f"feed only checks, {len(have)} rows counted, need {need['control']} control and "
               f"{need['data']} data")
@@ -1325,7 +747,7 @@ def share_lines(rows):
     return lines
 
 
-def mark_check_only(rows):
+def mark_check_only(rows, synthesis):
     """Take rows whose line feeds only checks out of their unit's share"""
     for row in rows:
         file_name = Path(row["file"]).name
@@ -1334,7 +756,7 @@ def mark_check_only(rows):
         number = int(row["line"])
         if not counted(row) or not 0 < number <= len(lines) or lines[number - 1].strip() != row["old"]:
             continue
-        names = check_only_lines(ROOT / "rtl", file_name).get(number)
+        names = synthesis.check_only_lines(file_name).get(number)
         if names:
             verb = "feeds" if len(names) == 1 else "feed"
             row["counts"] = f"no: {', '.join(names)} {verb} only checks"
@@ -1358,11 +780,14 @@ def main():
                         help="list the lines of one unit left out as they feed only checks, and stop")
     parser.add_argument("--no-draw", action="store_true",
                         help="drop, relocate and mark rows, but draw none")
+    parser.add_argument("--build", default="build/mutants",
+                        help="folder for the synthesis results that judge the checks")
     args = parser.parse_args()
 
     operators = load_operators(HERE / "operators.txt")
     table = HERE / "mutants.tsv"
     rows, dropped = read_table(table)
+    synthesis = Synthesis((ROOT / args.build).resolve() / "checks")
     unit_files = {unit: files for unit, files, _, _ in UNITS}
     for name in (args.units or []) + [name for name in (args.candidates, args.check_only) if name]:
         if name not in unit_files:
@@ -1370,12 +795,12 @@ def main():
 
     if args.candidates:
         for key, (old, variants) in candidates_of(ROOT / "rtl", unit_files[args.candidates],
-                                                  operators).items():
+                                                  operators, synthesis).items():
             print(f"{key}\t{old}\t{' '.join(sorted({name for name, _, _ in variants}))}")
         return 0
     if args.check_only:
         left_out = {}
-        candidates_of(ROOT / "rtl", unit_files[args.check_only], operators, left_out)
+        candidates_of(ROOT / "rtl", unit_files[args.check_only], operators, synthesis, left_out)
         for key, (old, names) in left_out.items():
             print(f"{key}\t{old}\t{' '.join(names)}")
         return 0
@@ -1390,12 +815,12 @@ def main():
         print(f"draw: {identifier} dropped ({args.reason})")
     if args.relocate:
         rows = relocate(args, rows, dropped)
-    mark_check_only(rows)
+    mark_check_only(rows, synthesis)
 
     added = []
     if not args.no_draw:
         with tempfile.TemporaryDirectory() as work:
-            added = draw(args, operators, rows, dropped, Path(work))
+            added = draw(args, operators, synthesis, rows, dropped, Path(work))
     print(f"draw: {len(added)} rows added, {len(rows) + len(added)} in the table")
     for line in share_lines(rows + added):
         print(f"draw: {line}")
