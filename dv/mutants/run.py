@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -63,8 +64,8 @@ def test_lines():
 
 
 def one_test_list(words, timeout, path):
-    # Drop the known-issue mark so that a failure counts, and let the runner time the test
-    kept = [word for word in words if not word.startswith(("known-issue=", "timeout="))]
+    # Keep a known-issue mark, which excuses only a missed figure, and let the runner time the test
+    kept = [word for word in words if not word.startswith("timeout=")]
     kept.append(f"timeout={timeout:.0f}")
     path.write_text(" ".join(shlex.quote(word) for word in kept) + "\n")
 
@@ -92,7 +93,10 @@ def builds(tree, file_name, log_path):
 
 
 def run_one_test(tree, words, timeout, log_path):
-    """Run one test in a tree through the test runner; return passed, timed out or failed."""
+    """Run one test in a tree through the test runner.
+
+    Return passed, known (a marked test that missed only its figure), timeout or failed.
+    """
     name = words[0]
     list_path = tree / f"list_{name}.txt"
     one_test_list(words, timeout, list_path)
@@ -102,8 +106,12 @@ def run_one_test(tree, words, timeout, log_path):
     text = log_path.read_text(errors="replace")
     if status is None or "time-out after" in text:
         return "timeout"
-    if status == 0 and f"PASS {name}" in text:
+    verdicts = re.findall(rf"^\[\d+/\d+\] (PASS|KNOWN|FAIL) {re.escape(name)}\s", text,
+                          re.MULTILINE)
+    if status == 0 and verdicts == ["PASS"]:
         return "passed"
+    if status == 0 and verdicts == ["KNOWN"]:
+        return "known"
     return "failed"
 
 
@@ -181,7 +189,7 @@ def main():
         seconds = time.monotonic() - started
         limits[name] = args.timeout or max(120.0, 5 * seconds)
         print(f"run: unchanged RTL, {name} {outcome} in {seconds:.0f} s", flush=True)
-        if outcome != "passed":
+        if outcome not in ("passed", "known"):
             broken.add(name)
 
     results = {}
