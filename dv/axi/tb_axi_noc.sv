@@ -3300,15 +3300,57 @@ module tb_axi_noc
     end
   endtask
 
+  // Request packets ejected at the target of a stalled write, and whether the stalled chunk's
+  // packet was still being taken when irq_o rose for the isolation. irq_o rises after isolation
+  // has begun, so a packet still open then was open when isolation began.
+  int              stream_tile = -1;
+  int unsigned     stream_chunk;
+  int unsigned     stream_heads;
+  bit              stream_rise;
+  bit              stream_open;
+  longint unsigned stream_rise_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && stream_tile >= 0) begin
+      if (irq[stream_tile] && !irq_before[stream_tile] && !stream_rise) begin
+        stream_rise       = 1'b1;
+        stream_rise_cycle = cycle;
+        stream_open       = req_ej_body[stream_tile] && stream_heads == stream_chunk + 1;
+      end
+      if (dut.u_req_mesh.ej_tvalid_o[stream_tile] && dut.u_req_mesh.ej_tready_i[stream_tile]
+          && !req_ej_body[stream_tile]) begin
+        stream_heads++;
+      end
+    end
+  end
+
   // WREADY held low against one beat of a write until the target enters isolation. That beat
   // keeps its data, and every later beat reaches the slave with empty strobes.
   task automatic stalled_write_round(input int unsigned a, input int unsigned stuck,
                                      input int unsigned beats, input int unsigned stall,
-                                     input bit hold, input int unsigned round);
+                                     input bit hold, input int unsigned round, output bit streamed);
     axi_txn                 write;
     axi_chunk               chunk;
     longint unsigned        start;
     logic            [31:0] isolation;
+    logic            [31:0] timeouts;
+    logic            [31:0] isolated;
+    axi_resp_e              expected;
+    string                  reason;
+    string                  observed;
+    string                  wanted;
+    bit                     open;
+
+    // Clear the counters and start watching the target's ejection port
+    ni_write(stuck, NI_REG_TGT_TIMEOUTS, 0);
+    ni_write(stuck, NI_REG_ISOLATED_REQS, 0);
+    env.cleared_beats[stuck] = 0;
+    stream_tile = stuck;
+    stream_chunk = stall / CHUNK_BEATS;
+    stream_heads = 0;
+    stream_rise = 1'b0;
+    stream_open = 1'b0;
+
     env.slave_knobs[stuck].wready_drop_beat = stall % CHUNK_BEATS;
     env.slave_knobs[stuck].wready_drop_skip = stall / CHUNK_BEATS;
     env.slave_knobs[stuck].wready_drop_cycles = 0;
@@ -3354,12 +3396,75 @@ module tb_axi_noc
     $display("cycle %0d: write answered %s, stalled chunk finished at the slave in cycle %0d",
              cycle, resp_name(write.resp), chunk.done_cycle);
 
-    // End isolation by its register write
+    // Tell whether the stalled chunk's packet was still being taken when isolation began
+    if (!stream_rise) fail($sformatf("irq_o of tile %0d did not rise for the isolation", stuck));
+    streamed = stream_open;
+    $display("cycle %0d: irq_o rose, packet of chunk %0d %s", stream_rise_cycle, stream_chunk,
+             streamed ? "still being taken" : "taken in full");
+
+    // Wait for every chunk that reached the slave, so that all cleared beats are counted
+    start = cycle;
+    do begin
+      open = 1'b0;
+      foreach (write.chunks[index]) begin
+        if (write.chunks[index].seen && !write.chunks[index].done) open = 1'b1;
+      end
+      @(posedge clk);
+    end while (open && cycle - start < 2000);
+
+    // Expect SLVERR once a beat after the held one reached the slave with cleared strobes, and
+    // otherwise the slave's own answer unless the target answered the write itself
+    ni_read(stuck, NI_REG_TGT_TIMEOUTS, timeouts);
+    ni_read(stuck, NI_REG_ISOLATED_REQS, isolated);
+    if (env.cleared_beats[stuck] != 0) begin
+      expected = RESP_SLVERR;
+      reason = $sformatf(
+          "%0d beat%s after beat %0d reached the slave with WSTRB cleared, the first in cycle %0d",
+          env.cleared_beats[stuck],
+          (env.cleared_beats[stuck] == 1) ? "" : "s",
+          stall,
+          env.first_cleared_cycle[stuck]
+      );
+    end else if (timeouts != 0) begin
+      expected = RESP_SLVERR;
+      reason   = $sformatf("no strobes were cleared, TGT_TIMEOUTS counted %0d", timeouts);
+    end else if (isolated != 0) begin
+      expected = RESP_SLVERR;
+      reason   = $sformatf("no strobes were cleared, ISOLATED_REQS counted %0d", isolated);
+    end else begin
+      expected = RESP_OKAY;
+      foreach (write.chunks[index]) begin
+        if (write.chunks[index].done && write.chunks[index].slave_resp != RESP_OKAY) begin
+          expected = write.chunks[index].slave_resp;
+        end
+      end
+      reason = $sformatf("no strobes were cleared and the slave answered %s", resp_name(expected));
+    end
+    $display("cycle %0d: expected %s, as %s", cycle, resp_name(expected), reason);
+    if (write.resp != expected) begin
+      observed = resp_name(write.resp);
+      wanted   = resp_name(expected);
+      fail($sformatf(
+           "%s stalled at beat %0d answered %s in cycle %0d, expected %s, as %s",
+           write.describe(),
+           stall,
+           observed,
+           write.answer_cycle,
+           wanted,
+           reason
+           ));
+    end
+
+    // End isolation by its register write, and clear the interrupt
     repeat (20) @(posedge clk);
     ni_expect(stuck, NI_REG_ISOLATION, {28'h0, ISO_WREADY, 1'b1}, 32'hF, "ISOLATION");
     ni_write(stuck, NI_REG_ISOLATION, 1);
     ni_expect(stuck, NI_REG_ISOLATION, 0, 32'hF, "ISOLATION after the write");
+    ni_write(stuck, NI_REG_IRQ_STATUS, '1);
+    repeat (2) @(posedge clk);
+    if (irq[stuck]) fail($sformatf("irq_o of tile %0d high after IRQ_STATUS was cleared", stuck));
     env.stalled_write[stuck] = null;
+    stream_tile              = -1;
   endtask
 
   task automatic test_isolation_wready_last();
@@ -3368,24 +3473,41 @@ module tb_axi_noc
     int unsigned round = 0;
     int unsigned lengths           [$];
     int unsigned stalls            [$];
+    bit          must_stream       [$];
+    bit          streamed;
     boot();
     random_knobs(1);
     ni_write(stuck, NI_REG_PRESCALE, 3);
     ni_write(stuck, NI_REG_TGT_TIMEOUT, 3);
+    ni_write(stuck, NI_REG_IRQ_ENABLE, 4);
     env.timeouts_possible = 1'b1;
 
-    // Every beat of an 8-beat write, then the first and the last chunk of a 40-beat write
+    // Every beat of an 8-beat write, then the first and the last chunk of a 40-beat write, and
+    // an early beat of a 40-beat write whose packet is still being taken when isolation begins
     for (int unsigned beat = 0; beat < 8; beat++) begin
       lengths.push_back(8);
       stalls.push_back(beat);
+      must_stream.push_back(1'b0);
     end
     lengths.push_back(40);
     stalls.push_back(9);
+    must_stream.push_back(1'b0);
     lengths.push_back(40);
     stalls.push_back(35);
+    must_stream.push_back(1'b0);
+    lengths.push_back(40);
+    stalls.push_back(1);
+    must_stream.push_back(1'b1);
     for (int unsigned hold = 0; hold < 2; hold++) begin
       foreach (lengths[index]) begin
-        stalled_write_round(a, stuck, lengths[index], stalls[index], hold, round);
+        stalled_write_round(a, stuck, lengths[index], stalls[index], hold, round, streamed);
+        if (must_stream[index] && !streamed) begin
+          fail($sformatf(
+               "the packet of the %0d-beat write stalled at beat %0d was taken before isolation",
+               lengths[index],
+               stalls[index]
+               ));
+        end
         round++;
       end
     end

@@ -196,6 +196,7 @@ package tb_axi_pkg;
     longint unsigned sent_cycle;
     bit              closed;
     longint unsigned closed_cycle;
+    axi_resp_e       slave_resp;
   endclass
 
   class axi_txn;
@@ -336,6 +337,8 @@ package tb_axi_pkg;
     bit                    zero_strobe_ok         [MAX_TILES];
     axi_txn                stalled_write          [MAX_TILES];
     int unsigned           stalled_beat           [MAX_TILES];
+    int unsigned           cleared_beats          [MAX_TILES];
+    longint unsigned       first_cleared_cycle    [MAX_TILES];
     bit                    timeouts_possible;
 
     // Statistics

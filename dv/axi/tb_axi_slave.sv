@@ -211,6 +211,12 @@ module tb_axi_slave
 
         // Beats after the one offered when isolation began carry no strobes
         emptied = env.stalled_write[TILE] == txn && source_beat > env.stalled_beat[TILE];
+
+        // Count the beats whose strobes the target cleared
+        if (emptied && beat.strb == '0 && want != '0) begin
+          if (env.cleared_beats[TILE] == 0) env.first_cleared_cycle[TILE] = cycle;
+          env.cleared_beats[TILE]++;
+        end
         if (emptied) want = '0;
         if (beat.strb != want && !(beat.strb == '0 && env.zero_strobe_ok[TILE])) begin
           fail($sformatf(
@@ -321,6 +327,7 @@ module tb_axi_slave
         end
       end
       if (bvalid_o && bready_i) begin
+        if (b_current.chunk != null) b_current.chunk.slave_resp = b_current.resp;
         env.slave_answer(b_current.chunk);
         foreach (b_list[index]) begin
           if (b_list[index] == b_current) begin
