@@ -25,21 +25,40 @@ def read_json(path, keys):
 
 
 def read_signoff(path, corners):
-    """Per-corner slacks and the net counts of the sign-off hook."""
+    """Per-corner slacks, reset checks and the net counts of the sign-off hook."""
     if not os.path.isfile(path):
         raise ReportError(f"missing report {path}")
     number = r"(-?[0-9]+(?:\.[0-9]+)?)"
-    corner_line = re.compile(rf"corner (\w+) setup_ws {number} hold_ws {number}$")
+    optional = r"(-?[0-9]+(?:\.[0-9]+)?|none)"
+    corner_line = re.compile(rf"corner (\w+) setup_ws {number} hold_ws {number} "
+                             rf"recovery_ws {optional} removal_ws {optional}$")
+    ports_line = re.compile(r"timed_reset_ports (.+)$")
+    reset_line = re.compile(rf"reset (\w+) corner (\w+) recovery_ws {number} removal_ws {number}$")
     total_line = re.compile(rf"(setup_tns|hold_tns) {number}$")
     count_line = re.compile(r"(signal_nets|unrouted_nets) ([0-9]+)$")
-    figures = {"corners": {}}
+
+    def figure(text):
+        return None if text == "none" else float(text)
+
+    figures = {"corners": {}, "reset": {}}
     with open(path, encoding="utf-8") as handle:
         for number_of_line, line in enumerate(handle, 1):
             line = line.strip()
             match = corner_line.match(line)
             if match:
                 figures["corners"][match.group(1)] = {
-                    "setup_ws": float(match.group(2)), "hold_ws": float(match.group(3))}
+                    "setup_ws": float(match.group(2)), "hold_ws": float(match.group(3)),
+                    "recovery_ws": figure(match.group(4)), "removal_ws": figure(match.group(5))}
+                continue
+            match = ports_line.match(line)
+            if match:
+                words = match.group(1).split()
+                figures["reset_ports"] = [] if words == ["none"] else words
+                continue
+            match = reset_line.match(line)
+            if match:
+                figures["reset"][(match.group(1), match.group(2))] = {
+                    "recovery_ws": float(match.group(3)), "removal_ws": float(match.group(4))}
                 continue
             match = total_line.match(line)
             if match:
@@ -53,9 +72,13 @@ def read_signoff(path, corners):
     for corner in corners:
         if corner not in figures["corners"]:
             raise ReportError(f"{path}: no line for corner {corner}")
-    for key in ("setup_tns", "hold_tns", "signal_nets", "unrouted_nets"):
+    for key in ("reset_ports", "setup_tns", "hold_tns", "signal_nets", "unrouted_nets"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} line")
+    for port in figures["reset_ports"]:
+        for corner in corners:
+            if (port, corner) not in figures["reset"]:
+                raise ReportError(f"{path}: no recovery and removal line of {port} at corner {corner}")
     return figures
 
 
@@ -142,6 +165,14 @@ def main():
         figures = signoff["corners"][corner]
         print(f"  {corner}: worst setup slack {figures['setup_ws']:.2f} ps, "
               f"worst hold slack {figures['hold_ws']:.2f} ps")
+        for check in ("recovery_ws", "removal_ws"):
+            if figures[check] is None:
+                print(f"  {corner}: no {check[:-3]} check")
+            else:
+                print(f"  {corner}: worst {check[:-3]} slack {figures[check]:.2f} ps")
+    for (port, corner), figures in sorted(signoff["reset"].items()):
+        print(f"  {port} at {corner}: worst recovery slack {figures['recovery_ws']:.2f} ps, "
+              f"worst removal slack {figures['removal_ws']:.2f} ps")
     print(f"  total negative slack over both corners: setup {signoff['setup_tns']:.2f} ps, "
           f"hold {signoff['hold_tns']:.2f} ps")
     print(f"  DRC violations {drc} (router count {route['detailedroute__route__drc_errors']})")
@@ -158,6 +189,13 @@ def main():
             failures.append(f"setup slack {figures['setup_ws']} at {corner}")
         if figures["hold_ws"] < 0:
             failures.append(f"hold slack {figures['hold_ws']} at {corner}")
+        for check in ("recovery_ws", "removal_ws"):
+            if figures[check] is not None and figures[check] < 0:
+                failures.append(f"{check[:-3]} slack {figures[check]} at {corner}")
+    for (port, corner), figures in sorted(signoff["reset"].items()):
+        for check in ("recovery_ws", "removal_ws"):
+            if figures[check] < 0:
+                failures.append(f"{check[:-3]} slack {figures[check]} from {port} at {corner}")
     if drc or route["detailedroute__route__drc_errors"]:
         failures.append("DRC violations")
     if signoff["unrouted_nets"]:
