@@ -733,20 +733,38 @@ corner. Each layout design has its own constraints and flow settings under
 uncertainty of 50 ps for setup and 20 ps for hold. Every port except the
 clock has a maximum and a minimum delay.
 
-.. list-table:: Port budgets (ps, from the clock edge at the source)
+.. list-table:: Port budgets (ps)
    :header-rows: 1
 
    * - Ports
+     - Counted from
      - Input maximum
      - Input minimum
      - Output maximum
      - Output minimum
    * - Router links (``link_*``, ``credit_*``, ``side_*``, ``tree_*``)
+     - Clock port
      - 700
      - 100
      - 1583
      - -100
-   * - Tile and APB ports
+   * - Router ports that face the interface (``inj_*``, ``ej_*``,
+       ``err_*``, ``tile_status_o``)
+     - Router register ``u_epoch.open_q``
+     - 1100
+     - 100
+     - 1383
+     - -100
+   * - Router ``rst_ni``
+     - Router register ``u_epoch.open_q``
+     - 800
+     - 100
+     -
+     -
+   * - Router ``harvest_i``, ``retire_req_i``, ``retire_ack_o`` and
+       ``coord_i``, and every tile and APB port of the mesh, ``rst_ni``
+       included
+     - Clock port
      - 800
      - 100
      - 800
@@ -758,9 +776,45 @@ repeaters take 200 ps, and the receiver keeps the rest of the period for its
 logic up to the capture register. The minimum of 100 ps is the earliest
 arrival at the fast corner from a neighbor with a clock tree like this one.
 
-Two paths are not timed, and the constraints give the reason beside each:
+In the AXI top each router's tile port faces a network interface, and the
+two split the period between them. The sender's output maximum and the
+receiver's input maximum add up to exactly one period, and the sender's
+output minimum is minus the receiver's input minimum. Both blocks count
+these delays from the clock's arrival at a register of their own tree
+(``-reference_pin``), and in the AXI top both trees are one balanced tree, so
+the two references follow the same tree at each corner and the split holds
+at the slow and the fast corner alike. Counted from the router's clock port
+instead, the router's own tree latency would enter the budget with a
+different size at each corner.
 
-* ``rst_ni`` is asserted asynchronously and released through
+.. list-table:: Split of the period between router and interface (ps)
+   :header-rows: 1
+
+   * - Direction
+     - Sender's share
+     - Receiver's share
+     - Minimum
+   * - Router to interface
+     - 700
+     - 1383
+     - 100
+   * - Interface to router
+     - 1100
+     - 983
+     - 100
+
+Every router output toward the interface leaves a register, so its share is
+the clock-to-output delay, the wire, and the chain of hold buffers that
+holds the output for the 100 ps minimum, about 300 ps at the slow corner on
+the ejection data. The interface drives its injection flit and its ready
+signals through multiplexers after its registers, and the router's longest
+inputs from it run from ``err_ready_i`` and ``ej_tready_i`` to the enables
+of the ingress and ejection data registers.
+
+Two paths are excepted from timing, and the constraints give the reason
+beside each:
+
+* ``rst_ni`` of the mesh is asserted asynchronously and released through
   ``bk_rst_sync``, so only the synchronized reset is timed.
 * ``coord_i`` of the router is quasi-static. The mesh ties it to constants,
   so it holds one value from power-up on and never changes while the clock
@@ -768,11 +822,26 @@ Two paths are not timed, and the constraints give the reason beside each:
   router-alone layout. In the mesh it is driven by tie cells, which start no
   timed path.
 
-The layout is timed for setup and hold at the slow and the fast corner
-(``CORNERS = WC BC``). Each design must route every net with no router DRC
-violation and no negative setup or hold slack at either corner.
+``rst_ni`` of the router drives every asynchronous clear and set of the
+block. In the mesh and the AXI top it comes from the second register of
+``bk_rst_sync``, on the same clock tree as the router, so its delays count
+from the router's reference register. It is excepted from timing in
+synthesis, floorplan and placement only, because its net is one unbuffered
+net to every clear until placement buffers it. The clock tree stage of the
+router's layout removes the exception before its repair
+(``syn/pnr/timed_reset.tcl``, for the ports that ``TIMED_RESET_PORTS`` of
+``config.mk`` names), and every later stage reads the constraints that stage
+writes, so repair and sign-off time recovery and removal from ``rst_ni`` at
+both corners. The cells' Liberty files give the recovery and removal arcs of
+the asynchronous set and reset pins.
 
-.. list-table:: Layout results, measured by ``make pnr``
+The layout is timed for setup, hold, recovery and removal at the slow and the
+fast corner (``CORNERS = WC BC``). Each design must route every net with no
+router DRC violation and no negative slack of any of these checks at either
+corner. Sign-off fails a design whose ``TIMED_RESET_PORTS`` has no recovery
+or no removal path from such a port at either corner.
+
+.. list-table:: Layout results
    :header-rows: 1
 
    * - Design
@@ -781,14 +850,16 @@ violation and no negative setup or hold slack at either corner.
      - Utilization
      - Setup slack WC / BC (ps)
      - Hold slack WC / BC (ps)
+     - Recovery and removal slack from ``rst_ni``, WC / BC (ps)
      - DRC
      - Unrouted nets
    * - ``bk_router``, FLIT_W=256
-     - 53,197
-     - 6,641
-     - 54.0 %
-     - 87 / 253
-     - 45 / 11
+     - 54,754
+     - 6,809
+     - 55.4 %
+     - 55 / 241
+     - 28 / 11
+     - 760 / 1,003 and 63 / 65
      - 0
      - 0
    * - ``bk_noc``, 3x3 at FLIT_W=64
@@ -797,24 +868,36 @@ violation and no negative setup or hold slack at either corner.
      - 49.8 %
      - 314 / 831
      - 44 / 9
+     - Not timed (synchronized reset)
      - 0
      - 0
 
 Cells count every placed cell except fill, so they include the tap cells and
-the buffers that the flow adds. Most of those buffers pad hold on the input
-ports, whose minimum delay of 100 ps is shorter than the clock tree.
+the buffers that the flow adds. In the router hold repair adds about 8,900
+buffers: some 3,600 on the input ports of the links, whose minimum of 100 ps
+is counted from the clock port and is shorter than the clock tree, some
+2,000 on the outputs toward the interface, which they hold for 100 ps after
+the reference register, and the rest between registers. The router's tree
+reaches its registers after 158 to 198 ps at the slow corner (skew 40 ps).
+Its worst setup path runs from the turn controller's position register to
+the sideband output ``side_o``, and its worst hold path at the fast corner
+between two bits of the LFSR.
 
-The last ``make pnr`` ran the layout on three cores of the eight-core build
-machine while the machine was shared with other work.
+The router's figures come from its latest ``make pnr-router``. The mesh was
+not laid out again, because its constraints and RTL are unchanged, and its
+figures come from the earlier ``make pnr``, whose sign-off reported
+recovery and removal from the reset synchronizer within setup and hold.
+Both ran on three cores of the eight-core build machine while the machine
+was shared with other work.
 
-.. list-table:: Run times of ``make pnr`` (s)
+.. list-table:: Run times (s)
    :header-rows: 1
 
    * - Design
      - Layout
      - Equivalence
    * - ``bk_router``
-     - 91
+     - 121
      - 12
    * - ``bk_noc``, 3x3
      - 262

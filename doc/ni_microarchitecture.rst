@@ -998,12 +998,27 @@ Timing and layout
 The network interface is laid out twice: alone at its default parameters
 (``syn/pnr/bk_ni``), and inside the AXI top at 2x2 with ``DATA_W`` 64 and
 ``FLIT_W`` 72 (``syn/pnr/bk_axi_noc_2x2``). Both are built for one clock of
-480 MHz (2083 ps) at the slow corner and timed for setup and hold at the
-slow and the fast corner (``CORNERS = WC BC``), with the clock uncertainty
-of the mesh (50 ps for setup, 20 ps for hold). Synthesis reads the same
-constraints.
+480 MHz (2083 ps) at the slow corner and timed for setup, hold, recovery and
+removal at the slow and the fast corner (``CORNERS = WC BC``), with the clock
+uncertainty of the mesh (50 ps for setup, 20 ps for hold). Synthesis reads
+the same constraints.
 
-.. list-table:: Port budgets (ps, from the clock edge at the source)
+Both layouts count every port delay from the arrival of the clock at one
+register of the block's own tree (``-reference_pin`` of the constraints),
+because every neighbour hangs on a balanced tree like it. The reference is
+the boot flag ``req_opened_q`` in ``bk_ni`` and the second stage of the
+reset synchronizer in ``bk_axi_noc``. Its arrival is taken at each corner
+with that corner's tree, so the fast corner is never judged against the
+slow tree. Before the tree is built, the reference register sees the ideal
+clock, and synthesis, which times with ideal clocks, reads the reference as
+the clock edge itself. Counted from the ideal clock edge instead, the
+minimum would leave hold at the register files short by the whole tree. A
+virtual clock cannot stand in for the reference either: one latency judges
+the fast corner against the slow tree, and the layout's timer takes separate
+``-min`` and ``-max`` latencies as the early and the late side of every
+check at both corners.
+
+.. list-table:: Port budgets (ps, from the reference register)
    :header-rows: 1
 
    * - Ports
@@ -1011,11 +1026,18 @@ constraints.
      - Input minimum
      - Output maximum
      - Output minimum
-   * - Every port of ``bk_ni`` but the clock (AXI, APB, the tile ports of
-       both meshes, tile status)
+   * - ``bk_ni`` AXI and APB ports, ``irq_o``, ``idle_o``, ``coord_i`` and
+       ``rst_ni``
      - 800
      - 100
      - 800
+     - -100
+   * - ``bk_ni`` ports that face a router (``req_*`` and ``rsp_*``
+       injection, ejection and error ports, ``req_status_i``,
+       ``rsp_status_i``)
+     - 700
+     - 100
+     - 983
      - -100
    * - Every port of ``bk_axi_noc`` but the clock (AXI, APB, harvest and
        retirement)
@@ -1024,45 +1046,67 @@ constraints.
      - 800
      - -100
 
-The interface sits between the tile and the tile ports of two routers, and
-each of these neighbours keeps 800 ps of the period for its own logic, as
-the tile ports of the mesh do. Both layouts count the port delays from the
-arrival of the clock at one register of the block's own tree, because every
-neighbour hangs on a balanced tree like it (``-reference_pin`` of the
-constraints). The reference is the boot flag ``req_opened_q`` in ``bk_ni``
-and the second stage of the reset synchronizer in ``bk_axi_noc``. Its
-arrival is taken at each corner with that corner's tree, so the fast corner
-is never judged against the slow tree. Before the tree is built, the
-reference register sees the ideal clock, and synthesis, which times with
-ideal clocks, reads the reference as the clock edge itself. The 100 ps
-minimum is the neighbour's register (20 ps) and a reserve of 80 ps for the
-skew between trees, and each layout holds its own tree's skew to 80 ps.
+The tile logic keeps 800 ps of the period on each side of the AXI and APB
+ports, as on the tile ports of the mesh. The ports that face a router split
+the period with the router's tile port, whose constraints count from a
+register of the router's own tree in the same way. The sender's output
+maximum and the receiver's input maximum add up to one period, and the
+sender's output minimum is minus the receiver's input minimum:
 
-Two earlier settings failed. Counted from the ideal clock edge, the 100 ps
-minimum left hold at the inputs short by the whole tree. In the interface
-some register-file data pins of the reorder RAM, fed from the response
-mesh's ejection port through a buffer alone, then missed hold by 116 ps
-(the tree reaches the macros after about 200 ps at the slow corner and their
-hold time is 50 ps). In the AXI top hold repair put some 650 ps of buffers
-before the AW length decode, which then missed setup. A virtual clock with
-one latency that follows the tree judged the fast corner against the slow
-tree, and outputs of the interface missed hold by up to 52 ps at the fast
-corner. Separate ``-min`` and ``-max`` latencies of a virtual clock do not
-part the corners either. On a small netlist the layout's timer took them
-for the early and the late side of every check in both corners, so that a
-setup capture at an output took the ``-min`` value.
+.. list-table:: Split of the period between router and interface (ps)
+   :header-rows: 1
 
-Three paths are not timed, and the constraints give the reason beside each:
+   * - Direction
+     - Sender's share
+     - Receiver's share
+   * - Router to interface
+     - 700
+     - 1383
+   * - Interface to router
+     - 1100
+     - 983
 
-* ``rst_ni`` of ``bk_ni`` comes from the reset synchronizer of the AXI top.
-  Alone, the interface has no synchronizer of its own, so no path from the
-  port is timed there. Its release is timed in the layout of the AXI top,
-  from the synchronizer's register.
+The router's outputs leave registers, and its share holds the chain of hold
+buffers that keeps them for the 100 ps minimum. The interface's longest
+paths from the router run from the error-response and ejection inputs into
+the reorder buffer and its time-out, and its injection flit and ready
+signals pass multiplexers after its registers. The only path through the
+interface from one mesh to the other, ``req_err_valid_i`` to
+``rsp_ej_tready_o``, gets the difference of the two launches (400 ps). The
+100 ps minimum is the neighbour's register (20 ps) and a reserve of 80 ps
+for the skew between trees, and each layout gives its tree builder a skew
+limit of 80 ps. Inside the AXI top the links between routers and interfaces
+need no port budget, because they are timed in place.
+
+Two paths are excepted from timing, and the constraints give the reason
+beside each:
+
 * ``coord_i`` of ``bk_ni`` is quasi-static. The AXI top ties it to
   constants, so it holds one value from power-up on and never changes while
   the clock runs.
 * ``rst_ni`` of ``bk_axi_noc`` is asserted asynchronously and released
   through ``bk_rst_sync``, as in the mesh.
 
+``rst_ni`` of ``bk_ni`` drives every asynchronous clear of the interface. In
+the AXI top it comes from the second register of the reset synchronizer, on
+the same tree, so its delays count from the reference register like those of
+the other ports. It is excepted from timing in synthesis, floorplan and
+placement only, because its net is one unbuffered net to every clear until
+placement buffers it. The clock tree stage removes the exception before its
+repair (``TIMED_RESET_PORTS`` in ``config.mk``), so repair and sign-off time
+recovery and removal from ``rst_ni`` at both corners, and sign-off fails the
+layout if it finds no such path at either corner. In the AXI top every clear
+hangs on the second register of a reset synchronizer, the top's or a
+mesh's, and recovery and removal are timed from there.
+
 The register files are placed by the flow's macro placer with a halo of
 5 um, because every data pin of these macros lies on M4 along one edge.
+Their write-data pins have a hold time of 50 ps, and routing can take a few
+picoseconds from the short paths into them. The AXI top's layout therefore
+repairs hold to a margin of 20 ps before routing (``HOLD_SLACK_MARGIN``).
+
+The APB decode of the AXI top runs combinationally from ``paddr_i`` to
+``pready_o``, ``pslverr_o`` and ``prdata_o``, and the tile budgets on both
+sides leave it 433 ps. Its pins are kept together in one group before the
+pins are placed (``syn/pnr/bk_axi_noc_2x2/pins.tcl``), because a wire
+across the die between scattered pins takes a large part of that.

@@ -27,6 +27,9 @@ export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Per-corner slacks and unrouted nets for the report check
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))../signoff.tcl
 
+# APB pins in one group, before the pins are placed
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pins.tcl
+
 # Floorplan
 export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
@@ -36,3 +39,8 @@ export PLACE_DENSITY     = 0.60
 # Limit the tree's skew to 80 ps, the reserve that the port minimum keeps for
 # the skew between this tree and a neighbour's
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
+
+# Repair hold to 20 ps before routing, because routing takes a few ps from
+# short paths into the register files' write-data pins (50 ps hold time),
+# such as the ejection data of a response-mesh router through one inverter
+export HOLD_SLACK_MARGIN = 20

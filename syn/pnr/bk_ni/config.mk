@@ -27,6 +27,11 @@ export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Per-corner slacks and unrouted nets for the report check
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))../signoff.tcl
 
+# Time recovery and removal from rst_ni from the clock tree on, once the reset
+# net has its buffers. Sign-off fails unless both corners have such paths.
+export TIMED_RESET_PORTS = rst_ni
+export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))../timed_reset.tcl
+
 # Floorplan
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
