@@ -99,6 +99,7 @@ module tb_gate_reset
         flag($sformatf("ej_tvalid_o[%0d]", tile), ej_tvalid[tile]);
         flag($sformatf("err_valid_o[%0d]", tile), err_valid[tile]);
         flag($sformatf("retire_ack_o[%0d]", tile), retire_ack[tile]);
+        flag($sformatf("tile_status_o[%0d].busy", tile), tile_status[tile].busy);
         flag($sformatf("tile_status_o[%0d].paused", tile), tile_status[tile].paused);
         flag($sformatf("tile_status_o[%0d].disabled", tile), tile_status[tile].disabled);
         if (ej_tvalid[tile] === 1'b1) begin
