@@ -991,35 +991,8 @@ compiles about 300 C++ files.
 Figures
 ~~~~~~~
 
-The figures below come from the committed RTL and the list of
-``dv/coverage/tests.txt``, in two invocations of ``dv/coverage/run.py`` on a
-machine that other work loaded heavily. The 26 AXI tests ran with the test
-function of ``run.py``, three at a time, on the AXI top's model that
-``run.py`` had generated in a run stopped for time and whose compiler was
-then resumed by hand. The 49 other tests ran with
-``dv/coverage/run.py --build build/coverage-mesh -j 3`` and their names. The
-merged figures were computed from the coverage files of both by the
-functions of ``run.py``. A single ``make coverage`` over the whole list was
-not completed, so its run time is not measured.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit group
-     - Lines
-     - Branches
-   * - Mesh
-     - 96.5 % (969 of 1,004)
-     - 98.7 % (541 of 548)
-   * - Network interface
-     - 98.0 % (638 of 651)
-     - 98.7 % (531 of 538)
-   * - AXI top
-     - 100.0 % (23 of 23)
-     - 100.0 % (8 of 8)
-   * - All RTL
-     - 97.1 % (1,630 of 1,678)
-     - 98.7 % (1,080 of 1,094)
+The line, branch and cover point figures of the last ``make coverage`` run,
+with its run time, are given in the README (Verification closure).
 
 One line is excluded, the default of the retirement sequencer's state case.
 In the network interface group, the lines that no test reached are the
@@ -1030,10 +1003,8 @@ that Verilator folds into its callers and never counts. The AXI top's
 tests also reach the mesh, which they run at ``FLIT_W`` 72 inside the two
 meshes of the top.
 
-Before the interface was added, the mesh had 96.5 % of 998 lines and 98.0 %
-of 544 branches, so its figures did not drop. The route tests of the
-extension patterns reach ``c_detour_extension``. Of the 111 cover points of
-the RTL and the bind files, 103 were hit. The eight misses stand in ``known_misses.txt``
+The route tests of the extension patterns reach ``c_detour_extension``. The
+cover points that may be missed stand in ``known_misses.txt``
 with their reasons:
 
 .. list-table::
@@ -1065,15 +1036,6 @@ exclusive write, both timeouts, isolation by ``WREADY`` and by a full table,
 both generations owing at one slot, a cleared dead-list entry, late
 completions at the initiator and late answers at the target, and every step
 of the retirement sequencer.
-
-The 26 AXI tests took 2,448 s of simulation in all (the longest,
-``axi_ce1_release_echo`` and ``axi_same_id_4x4``, about 290 s each) and 885 s
-of wall time three at a time, at a load average between 15 and 60 on eight
-cores. A model of the AXI top without the interface's bind file took 2,010 s
-to build with four compiler jobs in an earlier run at a similar load. The 49
-other tests took 1,203 s of wall time and 3,485 s of processor time with
-three jobs, every model compiled afresh, at a load average between 5 and 12.
-The run time of ``make coverage`` on an unloaded machine was not measured.
 
 Planted faults
 --------------

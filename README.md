@@ -140,7 +140,9 @@ Release 1.1 adds the AXI4 network interface and the two-mesh top
   `PSLVERR` and is counted.
 - Target timeouts counted from the slave's handshake of each request, so a
   healthy slave is never timed out by queueing in front of it, and isolation
-  of a slave that holds a `READY` low or stops answering.
+  of a slave that holds a `READY` low or stops answering. A W burst under
+  way when isolation begins is finished with empty strobes after the beat
+  on offer, and its write is answered `SLVERR`.
 - `bk_ram`, a 1R1W RAM wrapper: flops up to 4,096 bits and ASAP7
   register-file macros above, with behavioural models of the macros.
 
@@ -168,7 +170,7 @@ runs six targets:
 | `make test` | The reference-model tests and proofs, the register header check, the simulation tests of `dv/tests.txt` (mesh unit and top-level tests and the network interface's unit tests: directed and random on fixed seeds, backpressure, errors, reset under traffic, random initial state, assertions on, measured targets), and those of `dv/axi/tests.txt` on the AXI top. |
 | `make coverage` | Line, branch and cover-point coverage of the RTL in Verilator over `dv/coverage/tests.txt`, on the default, static-bead and no-retire mesh builds and the AXI top at 4x4. It fails below 90 % of lines or branches in the mesh, in the network interface or in the AXI top, and on a missed cover point that is not listed with its reason. |
 | `make formal` | The SymbiYosys proofs of `dv/formal`, of the mesh's units and of the interface's reorder buffer, target and retirement sequencer. A failed, undecided or timed-out proof fails. |
-| `make mutants` | The 61 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), 30 in the mesh and 31 in the network interface, each applied to a copy of the RTL and run against its test, or proven equivalent to the RTL. |
+| `make mutants` | The 65 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), 32 in the mesh and 33 in the network interface, of which 30 of each count toward the block's share, each applied to a copy of the RTL and run against its test, or proven equivalent to the RTL. |
 
 `make ci` starts the default AXI lint, the tests and the proofs together, so
 that the long ones overlap, and runs coverage and the mutants after them.
@@ -183,20 +185,16 @@ router, a 3x3 mesh, one network interface and the AXI top at 2x2 with the
 equivalence and gate-level checks.
 
 `make ci` holds the reference-model tests and exhaustive model proofs, the
-register header check, 221 simulation tests of `dv/tests.txt` and
-`dv/axi/tests.txt` (212 pass, and 9 throughput measurements of the mesh are
-known issues), 76 coverage tests, 20 proofs and 61 mutants. A run of
-`.ci/run` on a clean clone with an empty home folder, on the 8-core build
-machine with a layout job on three of its cores beside it, passed lint,
-synthesis lint, the tests and the proofs in 41 minutes and then failed
-`make coverage` after 23 minutes, on two cover points of the interface's
-register window that no test of the coverage list reached. After
-`axi_release_refused` joined that list, `make coverage` (1,214 s) and
-`make mutants` (318 s) were run again side by side on a clean clone and
-passed. The whole of `make ci` therefore takes about 70 minutes on that
-machine, above the 40 aimed at (Known issues). The tests and proofs of
-`make ci` now run at a lower priority than lint, which was not yet in the
-measured run.
+register header check, 224 simulation tests of `dv/tests.txt` and
+`dv/axi/tests.txt` (215 pass, and 9 throughput measurements of the mesh
+miss their figures as known issues), 76 coverage tests, 20 proofs and 65
+mutants. A test that carries a known-issue mark is excused only for its
+missed figure: a wrong or lost flit, a hang, an assertion or a compile error
+fails it like any other test (`dv/README.rst`). A run of `.ci/run` on a
+clean clone with an empty home folder, on the 8-core build machine with
+little other work beside it (one gate-level run of under a minute), passed
+in 2,395 s (40 minutes), of which `make coverage` took 888 s and lint,
+synthesis lint, the tests, the proofs and the mutants the rest.
 
 ## Measured results
 
@@ -285,79 +283,79 @@ busy; the others are from a later run beside other jobs, in which
 
 Place and route on ASAP7 at 480 MHz (2083 ps), slow and fast corners
 (WC and BC), with separate minimum and maximum delays on every port, measured
-by `make pnr` with the settings in `syn/pnr/`:
+by `make pnr-router`, `make pnr-noc`, `make pnr-ni` and `make pnr-axi` (the
+steps of `make pnr`) on 3 cores with the settings in `syn/pnr/`:
 
-| Design | Cells | Cell area (um2) | Utilization | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|---|
-| `bk_router`, `FLIT_W` 256 | 53,197 | 6,641.0 | 54.0 % | 86.7 / 252.6 | 45.1 / 10.8 | 0 | 0 |
-| `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | 0 | 0 |
-| `bk_ni`, default, 32 register files | 74,175 | 8,898.4 | 44.3 % | 107.5 / 313.5 | 50.2 / 9.6 | 0 | 0 |
-| `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 410,422 | 54,006.0 | 48.3 % | 35.6 / 232.9 | 47.9 / -6.0 | 0 | 0 |
+| Design | Cells | Cell area (um2) | Utilization | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|
+| `bk_router`, `FLIT_W` 256 | 54,754 | 6,808.9 | 55.4 % | 54.6 / 240.5 | 28.4 / 10.9 | 759.7 / 1,002.8 from `rst_ni` | 62.5 / 65.0 from `rst_ni` | 0 | 0 |
+| `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | not reported | not reported | 0 | 0 |
+| `bk_ni`, default, 32 register files | 75,295 | 8,962.0 | 44.2 % | 57.9 / 238.7 | 43.4 / 9.1 | 462.0 / 855.6 from `rst_ni` | 235.9 / 152.0 from `rst_ni` | 0 | 0 |
+| `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 411,885 | 54,251.4 | 48.3 % | 37.6 / 233.4 | 57.3 / 10.2 | 797.8 / 1,429.7 | 168.3 / 68.1 | 0 | 0 |
 
-The cell counts include tap cells and the buffers that the flow adds, but
-not fill. In the router and the mesh most of those buffers pad hold on the
-input ports.
-The two timing exceptions of the mesh (the asynchronous reset input and the
-quasi-static router coordinates) are given with their reasons in
-`doc/microarchitecture.rst` (Timing and layout), and the three of the
-network interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing
-and layout).
+The router, interface and AXI top rows come from layouts of the present RTL
+and constraints. The 3x3 mesh row comes from the last `make pnr-noc` run,
+whose constraints and RTL are unchanged since, and was not run again; its
+sign-off report of that run did not list recovery and removal apart. The
+cell counts include tap cells and the buffers that the flow adds, but not
+fill. In the router and the mesh most of those buffers pad hold on the
+ports.
 
-The interface's layout passes `make pnr-ni`, equivalence included (layout
-278 s and proof 81 s on 3 cores). Its ports count their delays from the
-clock at the boot flag `req_opened_q`, which follows the tree at each
-corner, and its tree's skew is held to 80 ps (latency 242 to 309 ps at the
-slow corner, skew 67 ps). Hold repair after the tree added 6,116 buffers.
-The worst hold path at the fast corner runs between two registers of the
-isolation cause, and the worst setup path at the slow corner from
-`s_bready_i` into the reorder buffer. Three earlier settings failed. A
-virtual clock with one latency that followed the slow tree judged the fast
-corner's outputs against it and missed hold by 63.1 ps there
-(`rsp_ej_tready_o` by 52 ps). With the ideal port clock and the tree's
-default skew of about 250 ps, hold repair ran out of buffers and left
--116 ps at register-file pins, and a second such run met hold with some
-40,000 buffers but missed setup by 23.4 ps on an input path that those
-buffers lengthened.
-The AXI top's layout at 2x2 fails `make pnr-axi` on hold at the fast
-corner: -6.0 ps (total -11.1 ps), with setup, DRC, routing and equivalence
-clean. The miss lies inside the block, from the ejection data register of a
-response-mesh router (`u_xbar_out.ej_data_q`) through one inverter to a
-write-data pin of the interface's reorder RAM, a register file with a hold
-time of 50 ps. It was met by 0.09 ps after the clock tree's hold repair, and
-routing took it below zero. A hold margin for the repair before routing
-should close it, and has not been tried. The ports count their delays from
-the clock at the reset synchronizer's second register, which follows the
-tree at each corner. The tree reaches the registers after 516 to 529 ps at
-the slow corner (skew 13 ps). Hold repair after the tree added 6,492
-buffers, where the worst ends before repair were output ports (`m_wdata_o`)
-and register-file data pins. The earlier run against the ideal clock edge missed setup by 62.6 ps,
-because some 650 ps of those buffers on `s_awlen_i` came before the AW
-length decode (`u_req.u_aw.skid_decoded_q`). That decode now meets setup,
-so `rtl/bk_ni_req_chan.sv` is unchanged. The worst setup path at the slow
-corner is now the APB feed-through from `paddr_i` to `pready_o`. The layout
-took 40 minutes on 3 cores, on a machine shared with other runs.
+A router's tile port faces an interface in the AXI top, and the two split
+the period between them: from router to interface the router keeps 700 ps
+and the interface 1383 ps, from interface to router the interface keeps
+1100 ps and the router 983 ps, and each side holds its outputs for 100 ps.
+Both blocks count these delays from a register of their own tree, which in
+the AXI top is one balanced tree, so the split holds at both corners. The
+router and the interface time recovery and removal from `rst_ni` from the
+clock tree stage on, with its delays counted from the same register,
+because it comes from the reset synchronizer's second register. Before the
+tree the reset net is one unbuffered net and is not timed. The AXI top's
+figures are those from its reset synchronizers. The
+budgets and the timing exceptions of the mesh are given with their reasons
+in `doc/microarchitecture.rst` (Timing and layout), and those of the network
+interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing and
+layout).
 
-The routed router and mesh netlists are proven equal to their RTL, and so is
-the interface's (control rule of the equivalence checker on, its 32 register
-files compared at their pins). The routed 2x2 AXI top of `make pnr-axi` is
-proven equal to its RTL in 293 s on 3 threads by `make pnr-axi-eq`, the step
-that `make pnr-axi` runs after its layout and that can repeat the proof on
-an existing layout, with the control rule off as for the mesh and its 40
-register files compared at their pins. The flop build of `bk_ram` (the 72 x
-32 write-data buffer) is written as registers in the reference. The
-synthesized 3x3 netlist passes `all_pairs` of the top-level testbench in
-gate-level simulation (`make gate-test`), and started from unknown values it
-leaves reset with every control output known (`make gate-xreset`). The
-synthesized 2x2 netlist of the AXI top passes `axi_gate_random_2x2` of
-`dv/axi/tests.txt` (40 requests per master, 1,487 cycles, `make
-gate-axi-test`), and from unknown values it leaves reset with every control
+The router's layout took 121 s and its proof 12 s. Its worst setup path
+runs from the turn controller's bead state to `side_o`, and its tree reaches
+the registers after 158 to 198 ps at the slow corner (skew 40 ps). Hold
+repair added about 8,900 buffers, some 3,600 on link inputs and 2,000 on
+the outputs toward the interface. The interface's layout took 140 s and its
+proof 18 s. Its worst setup path runs from `s_bready_i` into the reorder
+buffer, and its worst hold path at the fast corner between two registers of
+the isolation cause. Its tree reaches the registers after 177 to 267 ps at
+the slow corner, and its skew over every sink, the register files included,
+is 91 ps against the 80 ps asked of the tree builder (Known issues).
+
+The AXI top's layout at 2x2 took 747 s and its proof 173 s. Its hold repair
+works to a margin of 20 ps before routing, because routing takes a few ps
+from short paths into the write-data pins of the register files, whose hold
+time is 50 ps (the path from a response-mesh router's ejection data
+register into the reorder RAM has 13.5 ps). Its APB pins are placed in one
+group, because the APB feed-through has only 433 ps between the tile
+budgets on both sides, too little for a wire between pins on different
+edges of the die. The worst setup path is that feed-through from `paddr_i` to
+`prdata_o`, and the worst hold path runs from the reorder RAM's read row to
+`s_rdata_o`. The tree reaches the registers after 362 to 441 ps at the slow
+corner (skew 78 ps).
+
+Every routed netlist is proven equal to its RTL by the equivalence step of
+its `make pnr-*` target, which `make pnr-*-eq` repeats on an existing
+layout: the router and the interface with the checker's control rule on,
+the mesh and the AXI top with it off, and the register files compared at
+their pins. The flop build of `bk_ram` (the 72 x 32 write-data buffer) is
+written as registers in the reference. Started from unknown values, the
+synthesized 3x3 netlist leaves reset with every control output known,
+`tile_status_o` busy included (`make gate-xreset`, 775 cycles checked), and
+the same netlist passes `all_pairs` of the top-level testbench in
+gate-level simulation (`make gate-test`, 35 s of simulation). The
+synthesized 2x2 netlist of the AXI top leaves reset with every control
 output known and answers APB reads of both meshes and all four interfaces
-(`make gate-axi-xreset`). These checks run inside `make pnr`. The
-synthesized 2x2 netlist changed with the port constraints of this layout. On
-the new netlist `make gate-axi-xreset` passes (508 cycles checked after
-reset), and `make gate-axi-test` fails to compile, because the AXI testbench
-now reads `u_req_mesh` and `u_rsp_mesh` inside the design by hierarchical
-names, which the netlist flattens.
+(`make gate-axi-xreset`, 508 cycles checked).
+`make gate-axi-test` does not compile on that netlist, because the AXI
+testbench reads `u_req_mesh` and `u_rsp_mesh` inside the design by
+hierarchical names, which the netlist flattens (Known issues).
 
 Synthesis at the slow ASAP7 corner against 480 MHz, measured by
 `make synth-router` and `make synth` (`synth-noc` and `synth-axi`) with the
@@ -365,46 +363,44 @@ constraints in `syn/`:
 
 | Top | Cells | Registers | Area (um2) | Clock by the synthesis estimate of the layout |
 |---|---|---|---|---|
-| `bk_router`, default width | 38,493 | 9,043 | 5,554 | missed by 1 ps |
+| `bk_router`, default width | 38,425 | 9,046 | 5,554 | met with 8 ps to spare |
 | `bk_noc`, 12x8 at 256 bits, router kept | 3,729,799 | 868,354 | 535,339 | met with 51 ps to spare |
-| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,023,219 | 2,957,547 | 2,495,660 | missed by 34 ps |
+| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,094,951 | 2,968,299 | 2,505,190 | missed by 29 ps |
 
 The router's latest estimated path runs from the bead state of the turn
-controller to the sideband output. The estimate is not a layout, and the
-router's layout above meets the clock with 87 ps to spare at the slow
-corner. By ideal clocks and fan-out wires, before any repair, the worst path
-of the router is 161 ps late.
+controller to the sideband output, and its layout above meets the clock
+with 55 ps to spare at the slow corner. By ideal clocks and fan-out wires,
+before any repair, the worst path of the router is 87 ps late.
 
 The AXI top's cells and area include its 3,072 register-file macros (2,400
 of 64 words and 672 of 32 words). Its latest estimated path lies inside the
 router, from the region unit's sideband register to the sideband output.
 The router is built once for all its places, and inside the AXI top the
 estimate gives its ports a smaller share of the period than in the mesh
-alone. The run took 9 minutes 55 seconds on two threads and peaked at 9.7 GB,
-of which the timing reports took about half. A 4x4 build (`axi_4x4`, 2,160,124
-cells) took 3 minutes and 1.9 GB, measured before the reorder RAM moved to
-64-word register files.
+alone. `make synth-axi` took 216 s on four threads and peaked at 9.7 GB,
+and `make synth-router` 6 s. The mesh row comes from the last run of
+`make synth-noc`, whose RTL and constraints are unchanged since, and was not
+run again.
 
 ## Verification closure
 
-`make coverage` measured, over 76 tests on the default, static-bead and
-no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64, `FLIT_W` 72),
-with one line excluded (the unreachable default of the retirement
-sequencer's state case, `dv/coverage/exclusions.txt`):
+`make coverage` measured, in the run of `.ci/run` above (888 s with eight
+jobs), over 76 tests on the default,
+static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
+`FLIT_W` 72), with one line excluded (the unreachable default of the
+retirement sequencer's state case, `dv/coverage/exclusions.txt`):
 
 | Group | Lines | Branches |
 |---|---|---|
 | Mesh | 96.5 % (970 of 1,005) | 98.7 % (543 of 550) |
-| Network interface | 98.3 % (647 of 658) | 98.7 % (543 of 550) |
+| Network interface | 98.4 % (673 of 684) | 98.4 % (563 of 572) |
 | AXI top (`bk_axi_noc`) | 100 % (23 of 23) | 100 % (8 of 8) |
-| All RTL | 97.3 % (1,640 of 1,686) | 98.7 % (1,094 of 1,108) |
+| All RTL | 97.3 % (1,666 of 1,712) | 98.6 % (1,114 of 1,130) |
 
-Of the 115 cover points 107 are hit. The eight misses are listed with their reasons in
-`dv/coverage/known_misses.txt` and under Known issues. The figures per build
-and the cover points are in `doc/verification.rst` (Coverage). The cover
-point of a detour entry on an extension node is now reached by
-`route_extension_fb5` and `route_extension_fb8`, whose extensions end on
-another region's ring.
+Of the 115 cover points 107 are hit. The eight misses are listed with their
+reasons in `dv/coverage/known_misses.txt` and under Known issues. The figures
+per file and the cover points are printed by the run, and the test list and
+its method are described in `doc/verification.rst` (Coverage).
 
 `make formal` proves, on the units at small sizes (`dv/formal/README.rst`):
 credit conservation at depths 2 and 4, worm contiguity at depth 2, the
@@ -429,17 +425,24 @@ into every mesh test, the interface's unit tests and every AXI top test of
 `make test`. `make formal-long` takes the two-tile, free-input and cut proofs
 and each single harvested tile of the delivery proof deeper.
 
-`dv/mutants/mutants.tsv` holds 61 planted faults (deliberate test bugs),
-drawn by `dv/mutants/draw.py` and written to the table before they ran.
-Of the 30 in the mesh (15 in control logic, over all seven units), 27 are
-caught by their test, 2 are waived as equivalent with the reason in the
-table, and M25 is proven equivalent to the original by `dv/mutants/equiv.py`.
-Of the 31 in the network interface (M37 to M67, 15 of the first 30 in
-control logic, and M67, which removes the release's wait for the ingress
-busy bit and is caught by `axi_ce4_release_ingress`), 28 are caught by their
-test and M51, M57 and M59 are proven equivalent by `dv/mutants/equiv.py`,
-by induction on the unit concerned. No mutant survives. `make mutants` ran the 61 rows in 318 s, closing with
-`61 passed, 0 failed`.
+`dv/mutants/mutants.tsv` holds 65 planted faults (deliberate test bugs),
+drawn by `dv/mutants/draw.py` and written to the table before they ran,
+except M71. A fault counts toward its block's share only on logic that
+synthesis keeps: the draw leaves out lines whose names all vanish once the
+assertions are stripped and the logic with no path to an output is removed.
+M35, M47, M59 and M63 sit on registers that feed only assertions, so they
+stay in the table but do not count. M71 is written by hand and does not
+count either: it loses a flit in the ejection buffer, and `perf_saturation`,
+which carries a known-issue mark for its missed figure, must catch it, which
+shows that the mark excuses the figure and nothing else.
+
+| Block | Rows | Counted | Counted in control logic | Caught by their test | Proven or waived equivalent |
+|---|---|---|---|---|---|
+| Mesh | 32 | 30 | 15 | 29 of 32 (M71 among them) | M25 proven by `dv/mutants/equiv.py`, M15 and M35 waived with the reason in the table |
+| Network interface | 33 | 30 | 15 | 30 of 33 | M51, M57 and M59 proven by `dv/mutants/equiv.py`, by induction on the unit concerned |
+
+No mutant survives. `make mutants` ran the 65 rows in 218 s at four jobs on a clean clone, closing
+with `65 passed, 0 failed`.
 
 ## Known issues
 
@@ -473,14 +476,16 @@ software keep the rules of the specification.
 
 | Item | Reason |
 |---|---|
-| Synthesis estimate of the default AXI top | It misses the clock by 34 ps inside the router, from the region unit's sideband register to the sideband output (`make synth`). The router's own layout meets the clock. |
+| Synthesis estimate of the default AXI top | It misses the clock by 29 ps inside the router, from the region unit's sideband register to the sideband output (`make synth`). The router's own layout meets the clock. |
 | Owed completions of a retired tile | A slot of a retired tile whose timed-out transaction still owes completions stays out of use, because the answers to the tile are refused by the response mesh. Software releases them on the retired tile's own interface (doc/ni.rst, Timeouts). Until it does, the retired tile's master can run out of slots and wait. |
 | Write bandwidth at `FLIT_W` 64 | Three header flits limit one initiator's writes to 0.842 beats per cycle, below the 0.85 target. The target is met at the default and at `FLIT_W` 72. |
-| The AXI top's layout does not pass | `make pnr-axi` misses hold at the fast corner by 6.0 ps inside the block, at a register-file data pin of an interface's reorder RAM (Implementation), so `make pnr` stops there. `make pnr-ni` passes. `make gate-axi-test` does not compile on the netlist, because the AXI testbench reads the meshes inside the design by hierarchical names. |
+| The AXI gate-level test does not compile | `make gate-axi-test` fails to compile on the synthesized 2x2 netlist, because the AXI testbench reads the meshes inside the design by hierarchical names, so `make pnr` stops at that step after every layout has passed. The reset check of that netlist (`make gate-axi-xreset`) passes. |
+| The interface's clock tree skew is 91 ps | The 100 ps minimum on the ports between a router and an interface keeps 80 ps for the skew between their trees, and the interface's own tree reaches 91 ps over every sink, the register files included (`make pnr-ni`). Both layouts meet hold against their constraints, but the 11 ps are not covered by any layout that holds both blocks at the default size. |
+| `TGT_TIMEOUT` written to 0 while a slot has timed out | `TGT_TIMEOUT` 0 turns the target timeout and isolation off, but a slot that had already timed out can still start isolation through the full-table trigger, and in isolation with the timeout off no slot times out, so the slots taken before isolation are answered only when their slave answers. A write of 0 at run time is not covered by a test. |
 | Models near their time limit | On a machine loaded by other jobs, `ni_message_refusals` (386 s) and `ni_pick` ran past the 300 s that `make model` allows and failed; alone they take about 190 s and 170 s, and `ni_pick_rtl` about 250 to 300 s. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes, and `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, reads of one chunk behind the ingress stage, and a chunk of one flit in the RTL pick model). The message model has no clock, so it cannot tell a target timer started at intake from one started at the handshake for a request that waits and is then taken; the directed tests `axi_tgt_timer_queue` and `axi_tgt_timer_epoch` and the target unit test cover that rule. |
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` takes about 70 minutes | Above the 40 minutes aimed at, measured in parts on the 8-core build machine with a layout job beside it (Running the checks). The Verilator lint of the AXI top at the default size takes 845 s of processor time and 8.6 GB, since its RAMs are tiles of 64-word register-file models (3,072 at the default), and it got a fraction of a core while the tests ran, so it ended 10 minutes after them; the tests and proofs now run at a lower priority, which was not measured in a full run. Coverage takes 20 to 23 minutes, most of it in building the coverage models of the AXI top and of the 5x5 mesh. The mesh and AXI lists run in one pool with the longest tests first, and the proofs beside them. |
+| `make ci` takes 40 minutes | Above the half hour aimed at: 2,395 s for `.ci/run` on the 8-core build machine (Running the checks), of which coverage took 888 s, most of it in building the coverage models of the AXI top and of the 5x5 mesh, and lint, synthesis lint, the tests, the proofs and the mutants the rest. |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
