@@ -192,8 +192,8 @@ mutants. A test that carries a known-issue mark is excused only for its
 missed figure: a wrong or lost flit, a hang, an assertion or a compile error
 fails it like any other test (`dv/README.rst`). A run of `.ci/run` on a
 clean clone with an empty home folder, on the 8-core build machine with
-little other work beside it (one gate-level run of under a minute), passed
-in 2,395 s (40 minutes), of which `make coverage` took 888 s and lint,
+no other work beside it, passed in 2,480 s (41 minutes), of which
+`make coverage` took 946 s and lint,
 synthesis lint, the tests, the proofs and the mutants the rest.
 
 ## Measured results
@@ -384,7 +384,7 @@ run again.
 
 ## Verification closure
 
-`make coverage` measured, in the run of `.ci/run` above (888 s with eight
+`make coverage` measured, in the run of `.ci/run` above (946 s with eight
 jobs), over 76 tests on the default,
 static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
 `FLIT_W` 72), with one line excluded (the unreachable default of the
@@ -487,5 +487,5 @@ software keep the rules of the specification.
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` takes 40 minutes | Above the half hour aimed at: 2,395 s for `.ci/run` on the 8-core build machine (Running the checks), of which coverage took 888 s, most of it in building the coverage models of the AXI top and of the 5x5 mesh, and lint, synthesis lint, the tests, the proofs and the mutants the rest. |
+| `make ci` takes 41 minutes | Above the half hour aimed at: 2,480 s for `.ci/run` on the 8-core build machine (Running the checks), of which coverage took 946 s, most of it in building the coverage models of the AXI top and of the 5x5 mesh, and lint, synthesis lint, the tests, the proofs and the mutants the rest. |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
