@@ -43,17 +43,18 @@ include tools/tools.mk
 all: ci
 
 # The checks that every change must pass. Lint, synthesis lint, the tests and
-# the proofs run side by side, so that the longest lint and the longest proofs
-# start at once and overlap the tests. Coverage follows with every core, and
-# the mutants come last, because their time limits come from runs of their
-# tests on an otherwise idle machine. The tests and proofs run at a lower
-# priority there, because the single-threaded lint of the default AXI top
-# otherwise gets a fraction of a core and ends long after them.
+# the proofs run side by side, the tests and proofs at a lower priority so that
+# the single-threaded lints are not starved. The Verilator lint of the default
+# AXI top runs beside coverage instead, because beside the widest simulations
+# at the start of the tests it runs the machine out of memory. The mutants come
+# last, because their time limits come from runs of their tests on an otherwise
+# idle machine.
 NICE ?=
 ci:
 	@$(MAKE) --no-print-directory -j$(JOBS) NICE="nice -n 10" \
-	  lint-verilator-axi_default test formal lint elab
-	@$(MAKE) --no-print-directory coverage
+	  test formal lint-format $(filter-out lint-verilator-axi_default,$(LINT_VERILATOR_ALL)) \
+	  lint-slang elab
+	@$(MAKE) --no-print-directory -j2 coverage lint-verilator-axi_default
 	@$(MAKE) --no-print-directory mutants
 
 lint: lint-format lint-verilator lint-slang
@@ -76,12 +77,13 @@ format:
 	@verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(SV_FILES)
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_VERILATOR_ALL := $(LINT_VERILATOR) lint-verilator-router $(addprefix lint-verilator-,$(AXI_BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
 LINT_AXI       := $(addprefix lint-verilator-,$(AXI_BUILDS)) $(addprefix lint-slang-,$(AXI_BUILDS))
 
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(LINT_AXI) lint-verilator-router
 
-lint-verilator: $(LINT_VERILATOR) lint-verilator-router $(addprefix lint-verilator-,$(AXI_BUILDS))
+lint-verilator: $(LINT_VERILATOR_ALL)
 
 $(addprefix lint-verilator-,$(AXI_BUILDS)): lint-verilator-%:
 	@test -n "$(PARAMS_$*)" || { echo "lint: no parameters for build '$*'"; exit 1; }
