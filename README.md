@@ -172,8 +172,10 @@ runs six targets:
 | `make formal` | The SymbiYosys proofs of `dv/formal`, of the mesh's units and of the interface's reorder buffer, target and retirement sequencer. A failed, undecided or timed-out proof fails. |
 | `make mutants` | The 65 planted faults of `dv/mutants/mutants.tsv` (deliberate test bugs), 32 in the mesh and 33 in the network interface, of which 30 of each count toward the block's share, each applied to a copy of the RTL and run against its test, or proven equivalent to the RTL. |
 
-`make ci` starts the default AXI lint, the tests and the proofs together, so
-that the long ones overlap, and runs coverage and the mutants after them.
+`make ci` runs lint, synthesis lint, the tests and the proofs together, so
+that the long ones overlap. Coverage follows, with the Verilator lint of the
+default AXI top beside it, because that lint grows to 8.7 GB and does not fit
+beside the widest simulations at the start of the tests. The mutants run last.
 `.ci/run` installs what these need and calls `make ci`. `make format`
 formats the SystemVerilog in place. Outside CI, `make model` runs the Murphi
 models of the network interface's protocol (the package `rumur` must be
@@ -192,9 +194,10 @@ mutants. A test that carries a known-issue mark is excused only for its
 missed figure: a wrong or lost flit, a hang, an assertion or a compile error
 fails it like any other test (`dv/README.rst`). A run of `.ci/run` on a
 clean clone with an empty home folder, on the 8-core build machine with
-no other work beside it, passed in 2,480 s (41 minutes), of which
-`make coverage` took 946 s and lint,
-synthesis lint, the tests, the proofs and the mutants the rest.
+no other work beside it, passed in 1,977 s (33 minutes), with at most
+17.4 GB of memory in use. Coverage, with the Verilator lint of the default
+AXI top beside it, took 865 s of that, and lint, synthesis lint, the tests,
+the proofs and the mutants the rest.
 
 ## Measured results
 
@@ -384,8 +387,8 @@ run again.
 
 ## Verification closure
 
-`make coverage` measured, in the run of `.ci/run` above (946 s with eight
-jobs), over 76 tests on the default,
+`make coverage` measured, in the run of `.ci/run` above (865 s with eight
+jobs, beside the Verilator lint of the default AXI top), over 76 tests on the default,
 static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
 `FLIT_W` 72), with one line excluded (the unreachable default of the
 retirement sequencer's state case, `dv/coverage/exclusions.txt`):
@@ -419,7 +422,7 @@ of the reorder buffer with four slots and a free response stream (bounded:
 four), that the target offers a read-data packet only after the slave's last
 beat and a B packet only after the slave's B and keeps `RREADY` high
 (unbounded), and the step order of the retirement sequencer on 2x2 tiles
-(unbounded). The 20 proofs passed in 1,294 s at four jobs beside the tests
+(unbounded). The 20 proofs passed in 658 s at four jobs beside the tests
 in `make ci`. The formal properties also run as concurrent assertions bound
 into every mesh test, the interface's unit tests and every AXI top test of
 `make test`. `make formal-long` takes the two-tile, free-input and cut proofs
@@ -487,5 +490,5 @@ software keep the rules of the specification.
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` takes 41 minutes | Above the half hour aimed at: 2,480 s for `.ci/run` on the 8-core build machine (Running the checks), of which coverage took 946 s, most of it in building the coverage models of the AXI top and of the 5x5 mesh, and lint, synthesis lint, the tests, the proofs and the mutants the rest. |
+| `make ci` takes 33 minutes | Above the half hour aimed at: 1,977 s for `.ci/run` on the 8-core build machine (Running the checks), of which coverage with the Verilator lint of the default AXI top beside it took 865 s, most of it in building the coverage models of the AXI top and of the 5x5 mesh (418 s and 397 s), and lint, synthesis lint, the tests, the proofs and the mutants the rest. |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
