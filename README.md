@@ -192,12 +192,12 @@ register header check, 224 simulation tests of `dv/tests.txt` and
 miss their figures as known issues), 76 coverage tests, 20 proofs and 65
 mutants. A test that carries a known-issue mark is excused only for its
 missed figure: a wrong or lost flit, a hang, an assertion or a compile error
-fails it like any other test (`dv/README.rst`). A run of `.ci/run` on a
-clean clone with an empty home folder, on the 8-core build machine with
-no other work beside it, passed in 1,977 s (33 minutes), with at most
-17.4 GB of memory in use. Coverage, with the Verilator lint of the default
-AXI top beside it, took 865 s of that, and lint, synthesis lint, the tests,
-the proofs and the mutants the rest.
+fails it like any other test (`dv/README.rst`). Two runs of `.ci/run` on
+a clean clone with an empty home folder, on the 8-core build machine with no
+other work beside it, passed in 1,534 s and 1,977 s (26 and 33 minutes),
+with at most 17.0 and 17.4 GB of memory in use. Coverage, with the Verilator
+lint of the default AXI top beside it, took 593 s and 865 s of that, and
+lint, synthesis lint, the tests, the proofs and the mutants the rest.
 
 ## Measured results
 
@@ -387,8 +387,8 @@ run again.
 
 ## Verification closure
 
-`make coverage` measured, in the run of `.ci/run` above (865 s with eight
-jobs, beside the Verilator lint of the default AXI top), over 76 tests on the default,
+`make coverage` measured, in each of the two runs of `.ci/run` above
+(eight jobs, beside the Verilator lint of the default AXI top), over 76 tests on the default,
 static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
 `FLIT_W` 72), with one line excluded (the unreachable default of the
 retirement sequencer's state case, `dv/coverage/exclusions.txt`):
@@ -422,7 +422,7 @@ of the reorder buffer with four slots and a free response stream (bounded:
 four), that the target offers a read-data packet only after the slave's last
 beat and a B packet only after the slave's B and keeps `RREADY` high
 (unbounded), and the step order of the retirement sequencer on 2x2 tiles
-(unbounded). The 20 proofs passed in 658 s at four jobs beside the tests
+(unbounded). The 20 proofs passed in 585 s and 658 s at four jobs beside the tests
 in `make ci`. The formal properties also run as concurrent assertions bound
 into every mesh test, the interface's unit tests and every AXI top test of
 `make test`. `make formal-long` takes the two-tile, free-input and cut proofs
@@ -490,5 +490,5 @@ software keep the rules of the specification.
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` takes 33 minutes | Above the half hour aimed at: 1,977 s for `.ci/run` on the 8-core build machine (Running the checks), of which coverage with the Verilator lint of the default AXI top beside it took 865 s, most of it in building the coverage models of the AXI top and of the 5x5 mesh (418 s and 397 s), and lint, synthesis lint, the tests, the proofs and the mutants the rest. |
+| `make ci` can take over half an hour | Two runs of `.ci/run` with the same commands on the 8-core build machine (Running the checks) took 1,534 s and 1,977 s, the second above the half hour aimed at. The machine's speed varied that much between them: the Verilator lint of the default AXI top took 526 s and 688 s of processor time. Coverage, with that lint beside it, took 593 s and 865 s, most of it in building the coverage models of the AXI top (288 s and 418 s) and of the 5x5 mesh (309 s and 397 s). |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
