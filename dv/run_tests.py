@@ -194,7 +194,42 @@ def generate_tables(keys, build, script=MODEL, folder="tables", product="legal.h
     return tables
 
 
-def command_of(test, build_dir, table, regions=None, windows=None, epochs=None, sets=None):
+def model_tables(tests, build, jobs=1):
+    """Run each reference-model generator once for every key that the tests read; return, for
+    each plusarg name, the product path by key."""
+    return {
+        "LEGAL": generate_tables({test.table_key for test in tests if test.tables}, build,
+                                 jobs=jobs),
+        "REGIONS": generate_tables({test.size for test in tests if test.needs_regions}, build,
+                                   REGION_MODEL, "regions", "summary.hex", jobs),
+        "WINDOWS": generate_tables({test.size for test in tests if test.scenario}, build,
+                                   WINDOW_MODEL, "windows", "summary.hex", jobs),
+        "EPOCHS": generate_tables({test.epochs_key for test in tests if test.epochs_key}, build,
+                                  MODEL, "epochs", "epochs.txt", jobs, "--epochs"),
+        "SETS": generate_tables({test.sets_key for test in tests if test.sets_key}, build,
+                                SETS_MODEL, "sets", "sets.hex", jobs),
+    }
+
+
+def model_plusargs(test, products):
+    """Plusargs that give one test the model products it reads. A product whose generator
+    failed is left out, so the test fails on its missing table."""
+    words = []
+    legal = products["LEGAL"].get(test.table_key) if test.tables else None
+    if legal:
+        words.append(f"+LEGAL={legal}")
+    folders = (("REGIONS", test.size if test.needs_regions else None),
+               ("WINDOWS", test.size if test.scenario else None),
+               ("EPOCHS", test.epochs_key),
+               ("SETS", test.sets_key))
+    for name, key in folders:
+        path = products[name].get(key) if key else None
+        if path:
+            words.append(f"+{name}={os.path.dirname(path)}")
+    return words
+
+
+def command_of(test, build_dir, products):
     command = [SIM, "--build", build_dir, "--top", test.top, "--seed", str(test.seed)]
     if test.random_init:
         command += ["--random-init", "bk_noc"]
@@ -204,20 +239,11 @@ def command_of(test, build_dir, table, regions=None, windows=None, epochs=None, 
     for file_list in test.files:
         command += ["-F", os.path.join(ROOT, file_list)]
     command += test.plusargs
-    if table:
-        command.append(f"+LEGAL={table}")
-    if regions:
-        command.append(f"+REGIONS={os.path.dirname(regions)}")
-    if windows:
-        command.append(f"+WINDOWS={os.path.dirname(windows)}")
-    if epochs:
-        command.append(f"+EPOCHS={os.path.dirname(epochs)}")
-    if sets:
-        command.append(f"+SETS={os.path.dirname(sets)}")
+    command += model_plusargs(test, products)
     return command
 
 
-def run_test(test, build, table, regions, windows, epochs, sets, default_timeout):
+def run_test(test, build, products, default_timeout):
     """Run one test; return (outcome, reason, seconds, log path).
 
     The outcome is "pass", "shortfall" for a clean run whose only fault is a figure below its
@@ -226,7 +252,7 @@ def run_test(test, build, table, regions, windows, epochs, sets, default_timeout
     build_dir = os.path.join(build, test.name)
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "sim.log")
-    command = command_of(test, build_dir, table, regions, windows, epochs, sets)
+    command = command_of(test, build_dir, products)
     timeout = test.timeout or default_timeout
     started = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -357,26 +383,14 @@ def main(argv=None):
         if not os.path.isfile(os.path.join(ROOT, test.files[0])):
             print(f"run_tests: {test.name}: missing file list {test.files[0]}")
 
-    tables = generate_tables({test.table_key for test in tests if test.tables}, build,
-                             jobs=args.jobs)
-    regions = generate_tables({test.size for test in tests if test.needs_regions}, build,
-                              REGION_MODEL, "regions", "summary.hex", args.jobs)
-    windows = generate_tables({test.size for test in tests if test.scenario}, build,
-                              WINDOW_MODEL, "windows", "summary.hex", args.jobs)
-    epochs = generate_tables({test.epochs_key for test in tests if test.epochs_key}, build, MODEL,
-                             "epochs", "epochs.txt", args.jobs, "--epochs")
-    sets = generate_tables({test.sets_key for test in tests if test.sets_key}, build, SETS_MODEL,
-                           "sets", "sets.hex", args.jobs)
+    products = model_tables(tests, build, args.jobs)
 
     results = {}
     done = [0]
     lock = threading.Lock()
 
     def job(test):
-        outcome = run_test(test, build, tables.get(test.table_key), regions.get(test.size),
-                           windows.get(test.size) if test.scenario else None,
-                           epochs.get(test.epochs_key) if test.epochs_key else None,
-                           sets.get(test.sets_key) if test.sets_key else None, args.timeout)
+        outcome = run_test(test, build, products, args.timeout)
         # Drop the compiled simulation, because a full run would otherwise fill tens of GB
         if not args.keep_cache:
             shutil.rmtree(os.path.join(build, test.name, "cache"), ignore_errors=True)

@@ -137,8 +137,7 @@ def compile_model(key, build, jobs):
 
 # Tests
 
-def run_one(test, binary, build, tables, regions, windows, epochs, sets, default_timeout,
-            waivers):
+def run_one(test, binary, build, products, default_timeout, waivers):
     folder = os.path.join(build, "runs", test.name)
     os.makedirs(folder, exist_ok=True)
     data_path = os.path.join(folder, "coverage.dat")
@@ -148,21 +147,7 @@ def run_one(test, binary, build, tables, regions, windows, epochs, sets, default
     # is still written; the log decides the verdict
     command = [binary, f"+verilator+seed+{test.seed}", "+verilator+error+limit+1000",
                f"+verilator+coverage+file+{data_path}"] + test.plusargs
-    table = tables.get(test.table_key) if test.tables else None
-    if table:
-        command.append(f"+LEGAL={table}")
-    region = regions.get(test.size) if test.needs_regions else None
-    if region:
-        command.append(f"+REGIONS={os.path.dirname(region)}")
-    window = windows.get(test.size) if test.scenario else None
-    if window:
-        command.append(f"+WINDOWS={os.path.dirname(window)}")
-    epoch = epochs.get(test.epochs_key) if test.epochs_key else None
-    if epoch:
-        command.append(f"+EPOCHS={os.path.dirname(epoch)}")
-    disabled = sets.get(test.sets_key) if test.sets_key else None
-    if disabled:
-        command.append(f"+SETS={os.path.dirname(disabled)}")
+    command += run_tests.model_plusargs(test, products)
     log_path = os.path.join(folder, "sim.log")
     timeout = test.timeout or default_timeout
     started = time.monotonic()
@@ -520,14 +505,13 @@ def run(args, started):
                 failures.append(f"model {build_label(key)}: {reason}")
         return binary
 
-    def test_job(test, compiles, tables, regions, windows, epochs, sets):
+    def test_job(test, compiles, products):
         binary = compiles[build_key(test)].result()
         if binary is None:
             outcome = (False, "its model did not build", 0.0, None)
         else:
             with slots:
-                outcome = run_one(test, binary, build, tables, regions, windows, epochs, sets,
-                                  args.timeout, waivers)
+                outcome = run_one(test, binary, build, products, args.timeout, waivers)
         with lock:
             done[0] += 1
             word = "PASS" if outcome[0] else "FAIL"
@@ -541,22 +525,8 @@ def run(args, started):
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runs:
         compiles = {key: builds.submit(build_job, key) for key in keys}
         with slots:
-            tables = run_tests.generate_tables({test.table_key for test in tests if test.tables},
-                                               build, jobs=1)
-            regions = run_tests.generate_tables(
-                {test.size for test in tests if test.needs_regions}, build,
-                run_tests.REGION_MODEL, "regions", "summary.hex", 1)
-            windows = run_tests.generate_tables(
-                {test.size for test in tests if test.scenario}, build,
-                run_tests.WINDOW_MODEL, "windows", "summary.hex", 1)
-            epochs = run_tests.generate_tables(
-                {test.epochs_key for test in tests if test.epochs_key}, build, run_tests.MODEL,
-                "epochs", "epochs.txt", 1, "--epochs")
-            sets = run_tests.generate_tables(
-                {test.sets_key for test in tests if test.sets_key}, build, run_tests.SETS_MODEL,
-                "sets", "sets.hex", 1)
-        futures = {runs.submit(test_job, test, compiles, tables, regions, windows, epochs, sets):
-                   test for test in tests}
+            products = run_tests.model_tables(tests, build)
+        futures = {runs.submit(test_job, test, compiles, products): test for test in tests}
         for future in concurrent.futures.as_completed(futures):
             results[futures[future].name] = future.result()
     for test in tests:

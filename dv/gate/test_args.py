@@ -2,11 +2,12 @@
 """Simulator arguments of one test of a list, for a gate-level run"""
 
 import argparse
+import contextlib
 import os
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import parse_list  # noqa: E402
+from run_tests import model_plusargs, model_tables, parse_list  # noqa: E402
 
 
 def main():
@@ -14,6 +15,7 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--params", default="", help="NAME=VALUE words of the netlist's build")
     parser.add_argument("--pass-word", action="store_true", help="print the test's PASS line instead")
+    parser.add_argument("--tables", help="folder for the reference model's tables that the test reads")
     parser.add_argument("test")
     args = parser.parse_args()
 
@@ -35,6 +37,11 @@ def main():
     words = ["--seed", str(test.seed)]
     words += [f"-G {name}={value}" for name, value in test.params.items()]
     words += test.plusargs
+
+    # Generate the model's tables, with the generators' progress on stderr
+    if args.tables:
+        with contextlib.redirect_stdout(sys.stderr):
+            words += model_plusargs(test, model_tables([test], os.path.abspath(args.tables)))
     print(" ".join(words))
     return 0
 
