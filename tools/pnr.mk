@@ -201,7 +201,8 @@ gate-axi-test:
 	$(gate_axi_inputs)
 	@rm -rf $(GATE_AXI_DIR)/$(GATE_AXI_TEST)
 	@mkdir -p $(GATE_AXI_DIR)/$(GATE_AXI_TEST)
-	@args=$$($(PYTHON) dv/gate/test_args.py --list dv/axi/tests.txt --params "$(GATE_AXI_PARAMS)" $(GATE_AXI_TEST)) \
+	@args=$$($(PYTHON) dv/gate/test_args.py --list dv/axi/tests.txt --params "$(GATE_AXI_PARAMS)" \
+	    --tables $(GATE_AXI_DIR)/$(GATE_AXI_TEST)/tables $(GATE_AXI_TEST)) \
 	  || { echo "gate: $$args"; exit 1; }; \
 	  pass=$$($(PYTHON) dv/gate/test_args.py --list dv/axi/tests.txt --pass-word $(GATE_AXI_TEST)); \
 	  echo "gate: $(GATE_AXI_TEST) on the $(PNR_AXI_BUILD) AXI netlist, $$args"; \
