@@ -59,6 +59,7 @@ module bk_retire_seq
   logic       [TILES-1:0] ni_idle;
   logic       [TILES-1:0] pending;
   logic       [TILES-1:0] newly_disabled;
+  logic       [TILES-1:0] below;
   logic       [TILES-1:0] lowest;
 
   for (genvar t = 0; t < TILES; t++) begin : g_tile
@@ -104,7 +105,17 @@ module bk_retire_seq
     assign pending = '0;
   end
 
-  assign lowest         = pending & ~(pending - 1'b1);
+  // Take the lowest pending request by a prefix OR of the requests below
+  // each tile, in log2(TILES) steps. A subtraction over all tiles would
+  // ripple through a chain as long as the tile count.
+  always_comb begin
+    below = pending << 1;
+    for (int unsigned span = 1; span < TILES; span *= 2) begin
+      below |= below << span;
+    end
+  end
+
+  assign lowest         = pending & ~below;
 
   assign newly_disabled = req_disabled & ~before_q;
 
