@@ -36,6 +36,9 @@ PARAMS_axi_2x2    := COLS=2 ROWS=2 DATA_W=64 FLIT_W=72
 PARAMS_axi_4x4    := COLS=4 ROWS=4 DATA_W=256 FLIT_W=288
 PARAMS_ni_default := COLS=12 ROWS=8 DATA_W=256 FLIT_W=288
 
+# Clock of the specification (480 MHz), which synthesis and every layout must meet
+CLOCK_PERIOD_PS := 2083
+
 include tools/tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep formal formal-long coverage model
