@@ -51,6 +51,9 @@ SYNTH_NI_SDC     ?= syn/pnr/bk_ni/bk_ni.sdc
 
 SYNTH_SCRIPT := tools/synth.tcl
 
+# Clock that the estimate of each synthesis must meet
+SYNTH_CLOCK_PERIOD ?= $(CLOCK_PERIOD_PS)
+
 # Run one synthesis: top, file lists, SDC, build name, kept modules, further words.
 # SYNTH_EXTRA_LIBS and SYNTH_EXTRA_LEFS add the macros of a design.
 define synth_run
@@ -80,21 +83,37 @@ define synth_run
 	  2>&1 | tee $(SYNTH_DIR)/$(1)-$(4)/synth.log
 endef
 
+# Check the estimate of one synthesis against the clock: top, build name
+define synth_check
+	@$(PYTHON) tools/synth_check.py $(SYNTH_DIR)/$(1)-$(2) --period $(SYNTH_CLOCK_PERIOD)
+endef
+
 .PHONY: synth synth-router synth-noc synth-axi synth-ni
 
-synth: synth-noc synth-axi
+# Every step runs, and the target fails at the end if any step failed
+synth:
+	@start=$$(date +%s); failed=""; \
+	  for step in synth-router synth-ni synth-noc synth-axi; do \
+	    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	  done; \
+	  if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi; \
+	  echo "synth: all steps passed in $$(( $$(date +%s) - start )) s"
 
 synth-router:
 	$(call synth_run,bk_router,$(ROUTER_LIST),$(SYNTH_ROUTER_SDC),$(SYNTH_ROUTER_BUILD))
+	$(call synth_check,bk_router,$(SYNTH_ROUTER_BUILD))
 
 synth-noc:
 	$(call synth_run,bk_noc,$(NOC_LIST),$(SYNTH_NOC_SDC),$(SYNTH_NOC_BUILD),$(SYNTH_NOC_KEEP))
+	$(call synth_check,bk_noc,$(SYNTH_NOC_BUILD))
 
 synth-axi synth-ni: SYNTH_EXTRA_LIBS = $(SYNTH_MACRO_LIBS)
 synth-axi synth-ni: SYNTH_EXTRA_LEFS = $(SYNTH_MACRO_LEFS)
 
 synth-axi:
 	$(call synth_run,bk_axi_noc,$(SYNTH_AXI_LISTS),$(SYNTH_AXI_SDC),$(SYNTH_AXI_BUILD),$(SYNTH_AXI_KEEP))
+	$(call synth_check,bk_axi_noc,$(SYNTH_AXI_BUILD))
 
 synth-ni:
 	$(call synth_run,bk_ni,$(SYNTH_AXI_LISTS),$(SYNTH_NI_SDC),$(SYNTH_NI_BUILD))
+	$(call synth_check,bk_ni,$(SYNTH_NI_BUILD))
