@@ -8,6 +8,15 @@ PNR_TARGET   ?= finish
 EQ_WALL_S    ?= 3600
 EQ_THREADS   ?= $(PNR_CORES)
 
+# The specification's clock: pnr_report.py fails a layout in which any clock
+# that STA sees has another period (ps)
+PNR_CLOCK_PERIOD = $(CLOCK_PERIOD_PS)
+
+# The specification's reserve for the skew between the clock trees of two
+# neighbouring blocks: pnr_report.py fails a layout whose tree skew over all
+# clock sinks exceeds it at a corner (ps)
+PNR_SKEW_LIMIT   = 80
+
 # Modules kept with their ports in the mesh netlist. Beside the router, the
 # gate-level test reads the ports of the turn controller, allocator and epoch unit.
 PNR_NOC_KEEP ?= bk_router bk_turn_ctl bk_alloc bk_epoch
@@ -43,7 +52,7 @@ define pnr_eq
 	  echo "eq_seconds $$(( $$(date +%s) - start ))" >> ../times.txt; \
 	  tail -5 eq.log; \
 	  test $$status = 0 || { echo "pnr: $(1) equivalence failed with exit status $$status"; exit 1; }
-	@$(PYTHON) tools/pnr_report.py $(PNR_DIR)/$(1)
+	@$(PYTHON) tools/pnr_report.py --clock-period $(PNR_CLOCK_PERIOD) --skew-limit $(PNR_SKEW_LIMIT) $(PNR_DIR)/$(1)
 endef
 
 # Run one layout design: folder, top, file lists, build name, kept modules,
@@ -88,12 +97,14 @@ pnr-ni pnr-axi: SYNTH_EXTRA_LEFS = $(SYNTH_MACRO_LEFS)
 pnr-ni pnr-axi pnr-ni-eq pnr-axi-eq: EQ_LIBS = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 pnr-ni pnr-axi pnr-ni-eq pnr-axi-eq: EQ_REF_OPTIONS = $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(addprefix --blackbox ,$(SYNTH_MACROS))
 
-# One step after another, so that no more than PNR_CORES cores are in use
+# One step after another, so that no more than PNR_CORES cores are in use.
+# Every step runs, and the target fails at the end if any step failed.
 pnr:
-	@start=$$(date +%s); \
+	@start=$$(date +%s); failed=""; \
 	  for step in pnr-router pnr-noc gate-test gate-xreset pnr-ni pnr-axi gate-axi-test gate-axi-xreset; do \
-	    $(MAKE) --no-print-directory $$step || exit 1; \
+	    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
 	  done; \
+	  if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
 	  echo "pnr: all steps passed in $$(( $$(date +%s) - start )) s"
 
 pnr-router:

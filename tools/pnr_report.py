@@ -25,7 +25,8 @@ def read_json(path, keys):
 
 
 def read_signoff(path, corners):
-    """Per-corner slacks, reset checks and the net counts of the sign-off hook."""
+    """Per-corner slacks, reset checks, net counts, clock periods, port delays
+    and clock tree latencies of the sign-off hook."""
     if not os.path.isfile(path):
         raise ReportError(f"missing report {path}")
     number = r"(-?[0-9]+(?:\.[0-9]+)?)"
@@ -36,11 +37,17 @@ def read_signoff(path, corners):
     reset_line = re.compile(rf"reset (\w+) corner (\w+) recovery_ws {number} removal_ws {number}$")
     total_line = re.compile(rf"(setup_tns|hold_tns) {number}$")
     count_line = re.compile(r"(signal_nets|unrouted_nets) ([0-9]+)$")
+    clock_line = re.compile(rf"clock (\S+) period {number}$")
+    no_clock_line = re.compile(r"clock none$")
+    delay_count_line = re.compile(r"delay_ports ([0-9]+)$")
+    delay_missing_line = re.compile(r"ports_without_(min|max)_delay (.+)$")
+    tree_line = re.compile(rf"clock_tree (\S+) corner (\w+) sinks ([0-9]+) min_latency {optional} "
+                           rf"max_latency {optional} skew {optional}$")
 
     def figure(text):
         return None if text == "none" else float(text)
 
-    figures = {"corners": {}, "reset": {}}
+    figures = {"corners": {}, "reset": {}, "clocks": {}, "clock_tree": {}, "without_delay": {}}
     with open(path, encoding="utf-8") as handle:
         for number_of_line, line in enumerate(handle, 1):
             line = line.strip()
@@ -68,6 +75,31 @@ def read_signoff(path, corners):
             if match:
                 figures[match.group(1)] = int(match.group(2))
                 continue
+            match = clock_line.match(line)
+            if match:
+                figures["clocks"][match.group(1)] = float(match.group(2))
+                continue
+            if no_clock_line.match(line):
+                figures["no_clock"] = True
+                continue
+            match = delay_count_line.match(line)
+            if match:
+                figures["delay_ports"] = int(match.group(1))
+                continue
+            match = delay_missing_line.match(line)
+            if match:
+                words = match.group(2).split()
+                figures["without_delay"][match.group(1)] = [] if words == ["none"] else words
+                continue
+            match = tree_line.match(line)
+            if match:
+                values = [figure(match.group(group)) for group in (4, 5, 6)]
+                sinks = int(match.group(3))
+                if (sinks == 0) != (values.count(None) == 3) or values.count(None) not in (0, 3):
+                    raise ReportError(f"{path}:{number_of_line}: cannot read '{line}'")
+                figures["clock_tree"][(match.group(1), match.group(2))] = {
+                    "sinks": sinks, "min_latency": values[0], "max_latency": values[1], "skew": values[2]}
+                continue
             raise ReportError(f"{path}:{number_of_line}: cannot read '{line}'")
     for corner in corners:
         if corner not in figures["corners"]:
@@ -79,6 +111,22 @@ def read_signoff(path, corners):
         for corner in corners:
             if (port, corner) not in figures["reset"]:
                 raise ReportError(f"{path}: no recovery and removal line of {port} at corner {corner}")
+    if not figures["clocks"] and "no_clock" not in figures:
+        raise ReportError(f"{path}: no clock line")
+    if figures["clocks"] and "no_clock" in figures:
+        raise ReportError(f"{path}: clock lines beside 'clock none'")
+    if "delay_ports" not in figures:
+        raise ReportError(f"{path}: no delay_ports line")
+    for limit in ("min", "max"):
+        if limit not in figures["without_delay"]:
+            raise ReportError(f"{path}: no ports_without_{limit}_delay line")
+    for clock in figures["clocks"]:
+        for corner in corners:
+            if (clock, corner) not in figures["clock_tree"]:
+                raise ReportError(f"{path}: no clock_tree line of {clock} at corner {corner}")
+    for clock, corner in figures["clock_tree"]:
+        if clock not in figures["clocks"]:
+            raise ReportError(f"{path}: clock_tree line of {clock}, which has no clock line")
     return figures
 
 
@@ -132,6 +180,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", help="layout folder, such as build/pnr/bk_router")
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--clock-period", type=float, required=True,
+                        help="period in ps that every clock must have")
+    parser.add_argument("--skew-limit", type=float, required=True,
+                        help="largest clock tree skew in ps over all sinks at each corner")
     args = parser.parse_args()
     design = os.path.basename(os.path.normpath(args.folder))
     corners = args.corners.split()
@@ -177,6 +229,20 @@ def main():
           f"hold {signoff['hold_tns']:.2f} ps")
     print(f"  DRC violations {drc} (router count {route['detailedroute__route__drc_errors']})")
     print(f"  unrouted nets {signoff['unrouted_nets']} of {signoff['signal_nets']}")
+    for clock, period in sorted(signoff["clocks"].items()):
+        print(f"  clock {clock}: period {period:.2f} ps (required {args.clock_period:.2f} ps)")
+    if not signoff["clocks"]:
+        print("  no clock")
+    print(f"  ports with delays checked {signoff['delay_ports']}, "
+          f"without a minimum delay {len(signoff['without_delay']['min'])}, "
+          f"without a maximum delay {len(signoff['without_delay']['max'])}")
+    for (clock, corner), tree in sorted(signoff["clock_tree"].items()):
+        if tree["sinks"]:
+            print(f"  clock {clock} at {corner}: {tree['sinks']} sinks, latency {tree['min_latency']:.2f} "
+                  f"to {tree['max_latency']:.2f} ps, skew {tree['skew']:.2f} ps "
+                  f"(limit {args.skew_limit:.2f} ps)")
+        else:
+            print(f"  clock {clock} at {corner}: no sinks")
     print(f"  equivalence {verdict}, control rule {'on' if control_rule else 'off'}")
     for name, seconds in times.items():
         print(f"  {name} {seconds}")
@@ -202,6 +268,26 @@ def main():
         failures.append("unrouted nets")
     if verdict != "EQUIVALENT" or eq_exit != 0:
         failures.append(f"equivalence {verdict}")
+    if not signoff["clocks"]:
+        failures.append("no clock")
+    for clock, period in sorted(signoff["clocks"].items()):
+        if abs(period - args.clock_period) > 1e-3:
+            failures.append(f"clock {clock} period {period} ps, not {args.clock_period} ps")
+    if signoff["delay_ports"] == 0:
+        failures.append("no port checked for delays")
+    for limit in ("min", "max"):
+        ports = signoff["without_delay"][limit]
+        if ports:
+            shown = " ".join(ports[:10]) + (f" and {len(ports) - 10} more" if len(ports) > 10 else "")
+            failures.append(f"{len(ports)} ports without a {limit}imum delay: {shown}")
+    for corner in corners:
+        if not any(tree["sinks"] for (_, tree_corner), tree in signoff["clock_tree"].items()
+                   if tree_corner == corner):
+            failures.append(f"no clock sink at {corner}")
+    for (clock, corner), tree in sorted(signoff["clock_tree"].items()):
+        if tree["sinks"] and tree["skew"] > args.skew_limit:
+            failures.append(f"clock {clock} tree skew {tree['skew']} ps at {corner}, "
+                            f"over {args.skew_limit} ps")
     for failure in failures:
         print(f"pnr_report: {design}: FAIL {failure}")
     if failures:
