@@ -38,7 +38,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-# Limit the tree's skew to 80 ps, the reserve that the port minimum keeps for
-# the skew between this tree and a neighbour's. At 250 ps and more hold repair
+# Ask the tree builder for 50 ps of skew, so that the skew over every
+# register and register-file clock pin stays within the 80 ps that the port
+# minimum reserves for the skew between this tree and a neighbour's. The
+# builder judges its limit by the late latencies alone and stops balancing
+# once they meet it, so at 80 ps it left the register files some 45 ps ahead
+# of the registers (91 ps at the slow corner). At 250 ps and more hold repair
 # ran out of buffers at the register files.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 50
