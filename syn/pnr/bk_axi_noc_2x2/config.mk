@@ -36,9 +36,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-# Limit the tree's skew to 80 ps, the reserve that the port minimum keeps for
-# the skew between this tree and a neighbour's
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 80
+# Ask the tree builder for 50 ps of skew, so that the skew over every
+# register and register-file clock pin stays within the 80 ps that the port
+# minimum reserves for the skew between this tree and a neighbour's. The
+# builder judges its limit by the late latencies alone and stops balancing
+# once they meet it, which at 80 ps left 78.7 ps over every sink.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 50
 
 # Repair hold to 20 ps before routing, because routing takes a few ps from
 # short paths into the register files' write-data pins (50 ps hold time),
