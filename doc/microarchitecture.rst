@@ -839,7 +839,12 @@ The layout is timed for setup, hold, recovery and removal at the slow and the
 fast corner (``CORNERS = WC BC``). Each design must route every net with no
 router DRC violation and no negative slack of any of these checks at either
 corner. Sign-off fails a design whose ``TIMED_RESET_PORTS`` has no recovery
-or no removal path from such a port at either corner.
+or no removal path from such a port at either corner. It also fails a
+design whose clock is not 2083 ps, one with a port other than the clock
+that lacks a minimum or a maximum delay, and one whose clock tree skew over
+every clock sink exceeds 80 ps at either corner, the reserve that the 100 ps
+minimum on the ports toward the interface keeps for the skew between the
+two blocks' trees.
 
 .. list-table:: Layout results
    :header-rows: 1
@@ -850,7 +855,8 @@ or no removal path from such a port at either corner.
      - Utilization
      - Setup slack WC / BC (ps)
      - Hold slack WC / BC (ps)
-     - Recovery and removal slack from ``rst_ni``, WC / BC (ps)
+     - Recovery and removal slack, WC / BC (ps)
+     - Tree skew WC / BC (ps)
      - DRC
      - Unrouted nets
    * - ``bk_router``, FLIT_W=256
@@ -859,16 +865,18 @@ or no removal path from such a port at either corner.
      - 55.4 %
      - 55 / 241
      - 28 / 11
-     - 760 / 1,003 and 63 / 65
+     - 760 / 1,003 and 63 / 65, from ``rst_ni``
+     - 40 / 27
      - 0
      - 0
    * - ``bk_noc``, 3x3 at FLIT_W=64
-     - 172,687
-     - 22,249
-     - 49.8 %
-     - 314 / 831
-     - 44 / 9
-     - Not timed (synchronized reset)
+     - 177,173
+     - 22,539
+     - 50.1 %
+     - 231 / 795
+     - 45 / 9
+     - 899 / 1,468 and 156 / 61, from the reset synchronizer
+     - 38 / 33
      - 0
      - 0
 
@@ -883,12 +891,9 @@ Its worst setup path runs from the turn controller's position register to
 the sideband output ``side_o``, and its worst hold path at the fast corner
 between two bits of the LFSR.
 
-The router's figures come from its latest ``make pnr-router``. The mesh was
-not laid out again, because its constraints and RTL are unchanged, and its
-figures come from the earlier ``make pnr``, whose sign-off reported
-recovery and removal from the reset synchronizer within setup and hold.
-Both ran on three cores of the eight-core build machine while the machine
-was shared with other work.
+Both rows come from one ``make pnr`` on a clean clone of the present RTL
+and constraints, on three cores of the eight-core build machine while other
+work shared it.
 
 .. list-table:: Run times (s)
    :header-rows: 1
@@ -898,10 +903,10 @@ was shared with other work.
      - Equivalence
    * - ``bk_router``
      - 121
-     - 12
+     - 11
    * - ``bk_noc``, 3x3
-     - 262
-     - 69
+     - 259
+     - 48
 
 Synthesis takes under half a minute per design, and ``make gate-test`` and
 ``make gate-xreset`` take a few seconds each.

@@ -1074,8 +1074,12 @@ signals pass multiplexers after its registers. The only path through the
 interface from one mesh to the other, ``req_err_valid_i`` to
 ``rsp_ej_tready_o``, gets the difference of the two launches (400 ps). The
 100 ps minimum is the neighbour's register (20 ps) and a reserve of 80 ps
-for the skew between trees, and each layout gives its tree builder a skew
-limit of 80 ps. Inside the AXI top the links between routers and interfaces
+for the skew between trees. Sign-off fails a layout whose tree skew over
+every clock sink, the register files' clock pins included, exceeds 80 ps at
+either corner. The tree builder of the interface and of the AXI top is
+asked for 50 ps, because it holds its limit against the late latencies
+alone and stops balancing once they meet it, which at 80 ps left the
+register files some 45 ps ahead of the registers. Inside the AXI top the links between routers and interfaces
 need no port budget, because they are timed in place.
 
 Two paths are excepted from timing, and the constraints give the reason

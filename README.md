@@ -181,10 +181,12 @@ formats the SystemVerilog in place. Outside CI, `make model` runs the Murphi
 models of the network interface's protocol (the package `rumur` must be
 installed), `make model-sweep` checks
 thousands of seeded fault patterns on seven mesh sizes, `make formal-long`
-runs the deeper proofs, `make synth` synthesizes the default mesh and the
-default AXI top, `make synth-router` one router, and `make pnr` lays out one
-router, a 3x3 mesh, one network interface and the AXI top at 2x2 with the
-equivalence and gate-level checks.
+runs the deeper proofs, `make synth` synthesizes one router, one network
+interface, the default mesh and the default AXI top and checks each
+estimate against the clock, and `make pnr` lays out one router, a 3x3 mesh,
+one network interface and the AXI top at 2x2 with the equivalence and
+gate-level checks (Implementation). Both run every step and fail at the end
+if any step failed.
 
 `make ci` holds the reference-model tests and exhaustive model proofs, the
 register header check, 224 simulation tests of `dv/tests.txt` and
@@ -284,25 +286,44 @@ busy; the others are from a later run beside other jobs, in which
 
 ## Implementation
 
-Place and route on ASAP7 at 480 MHz (2083 ps), slow and fast corners
-(WC and BC), with separate minimum and maximum delays on every port, measured
+`make pnr` lays out every block, each from one config and one SDC in
+`syn/pnr/`. The router and the interface are laid out whole, and the two
+tops, which reach millions of cells at the default size, at reduced sizes:
+
+| Layout | Size | What it holds |
+|---|---|---|
+| `bk_router` | whole, default width (`FLIT_W` 256) | one router with its route, allocator, crossbar, turn controller, region unit and epoch unit |
+| `bk_noc` | 3x3 tiles at `FLIT_W` 64 (the default 12x8 mesh has 3.7 million cells) | nine routers, the epoch root, the global APB window and the reset synchronizer |
+| `bk_ni` | whole, default parameters (`DATA_W` 256, `FLIT_W` 288) | one network interface with its 32 register files |
+| `bk_axi_noc` | 2x2 tiles at `DATA_W` 64 and `FLIT_W` 72 | both meshes, four interfaces with 40 register files, the retirement sequencer, the reset synchronizer and the APB decode |
+
+Every unit of `rtl/` lies in at least one of these layouts. Each is placed
+and routed on ASAP7 at 480 MHz (2083 ps), at the slow and fast corners (WC
+and BC), with separate minimum and maximum delays on every port, measured
 by `make pnr-router`, `make pnr-noc`, `make pnr-ni` and `make pnr-axi` (the
-steps of `make pnr`) on 3 cores with the settings in `syn/pnr/`:
+steps of `make pnr`) on 3 cores. Sign-off fails a layout with a negative
+slack, a DRC violation, an unrouted net, a netlist that is not proven equal
+to its RTL, a clock other than 2083 ps, a port without both delays, or a
+clock tree skew over every sink above 80 ps, the reserve that the 100 ps
+port minimum keeps for the skew between two blocks' trees:
 
-| Design | Cells | Cell area (um2) | Utilization | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | DRC | Unrouted nets |
-|---|---|---|---|---|---|---|---|---|---|
-| `bk_router`, `FLIT_W` 256 | 54,754 | 6,808.9 | 55.4 % | 54.6 / 240.5 | 28.4 / 10.9 | 759.7 / 1,002.8 from `rst_ni` | 62.5 / 65.0 from `rst_ni` | 0 | 0 |
-| `bk_noc`, 3x3 at `FLIT_W` 64 | 172,687 | 22,249.4 | 49.8 % | 314.2 / 831.0 | 43.6 / 8.9 | not reported | not reported | 0 | 0 |
-| `bk_ni`, default, 32 register files | 75,295 | 8,962.0 | 44.2 % | 57.9 / 238.7 | 43.4 / 9.1 | 462.0 / 855.6 from `rst_ni` | 235.9 / 152.0 from `rst_ni` | 0 | 0 |
-| `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 411,885 | 54,251.4 | 48.3 % | 37.6 / 233.4 | 57.3 / 10.2 | 797.8 / 1,429.7 | 168.3 / 68.1 | 0 | 0 |
+| Design | Cells | Cell area (um2) | Utilization | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | Tree skew WC / BC (ps) | DRC | Unrouted nets |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `bk_router`, `FLIT_W` 256 | 54,754 | 6,808.9 | 55.4 % | 54.6 / 240.5 | 28.4 / 10.9 | 759.7 / 1,002.8 from `rst_ni` | 62.5 / 65.0 from `rst_ni` | 40.0 / 27.4 | 0 | 0 |
+| `bk_noc`, 3x3 at `FLIT_W` 64 | 177,173 | 22,539.1 | 50.1 % | 230.7 / 795.5 | 44.7 / 9.5 | 899.0 / 1,467.9 | 156.3 / 61.0 | 37.9 / 32.6 | 0 | 0 |
+| `bk_ni`, default, 32 register files | 76,962 | 9,083.5 | 44.5 % | 93.3 / 237.9 | 46.4 / 8.6 | 540.1 / 884.2 from `rst_ni` | 225.8 / 148.4 from `rst_ni` | 55.0 / 32.1 | 0 | 0 |
+| `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 411,552 | 54,231.0 | 48.3 % | 27.9 / 235.4 | 49.6 / 14.5 | 1,083.8 / 1,565.3 | 134.4 / 57.1 | 54.2 / 38.8 | 0 | 0 |
 
-The router, interface and AXI top rows come from layouts of the present RTL
-and constraints. The 3x3 mesh row comes from the last `make pnr-noc` run,
-whose constraints and RTL are unchanged since, and was not run again; its
-sign-off report of that run did not list recovery and removal apart. The
-cell counts include tap cells and the buffers that the flow adds, but not
-fill. In the router and the mesh most of those buffers pad hold on the
-ports.
+All rows come from layouts of the present RTL, constraints and settings.
+The router, mesh and interface rows, and the gate-level checks below, come
+from one `make pnr` on a clean clone, which passed every step in 1,542 s.
+The AXI top's row comes from `make pnr-axi` with its tree builder asked for
+50 ps of skew, as in `syn/pnr/bk_axi_noc_2x2/config.mk`. The same `make
+pnr` had laid out the AXI top with 80 ps asked (skew 55.8 ps, setup slack
+positive at both corners) and passed it. The cell counts include tap cells
+and the buffers that the flow adds, but not fill. In the router and the
+mesh most of those buffers pad hold on the ports. The mesh's recovery and
+removal figures are those from its reset synchronizer.
 
 A router's tile port faces an interface in the AXI top, and the two split
 the period between them: from router to interface the router keeps 700 ps
@@ -320,28 +341,29 @@ in `doc/microarchitecture.rst` (Timing and layout), and those of the network
 interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing and
 layout).
 
-The router's layout took 121 s and its proof 12 s. Its worst setup path
+The router's layout took 121 s and its proof 11 s. Its worst setup path
 runs from the turn controller's bead state to `side_o`, and its tree reaches
-the registers after 158 to 198 ps at the slow corner (skew 40 ps). Hold
-repair added about 8,900 buffers, some 3,600 on link inputs and 2,000 on
-the outputs toward the interface. The interface's layout took 140 s and its
-proof 18 s. Its worst setup path runs from `s_bready_i` into the reorder
-buffer, and its worst hold path at the fast corner between two registers of
-the isolation cause. Its tree reaches the registers after 177 to 267 ps at
-the slow corner, and its skew over every sink, the register files included,
-is 91 ps against the 80 ps asked of the tree builder (Known issues).
+the registers after 158 to 198 ps at the slow corner. Hold repair added
+about 8,900 buffers, some 3,600 on link inputs and 2,000 on the outputs
+toward the interface. The interface's layout took 141 s and its proof 18 s.
+Its worst setup path runs from a target write register to
+`req_ej_tready_o`, and its worst hold path at the fast corner into a
+register file of the target's staging buffer. Its tree reaches every sink
+after 188 to 243 ps at the slow corner. The tree builders of the interface
+and the AXI top are asked for 50 ps of skew, because the builder holds its
+limit against the late latencies alone, so at 80 ps it left the interface's
+register files some 45 ps ahead of its registers (91 ps over every sink).
 
-The AXI top's layout at 2x2 took 747 s and its proof 173 s. Its hold repair
+The AXI top's layout at 2x2 took 637 s and its proof 154 s. Its hold repair
 works to a margin of 20 ps before routing, because routing takes a few ps
 from short paths into the write-data pins of the register files, whose hold
-time is 50 ps (the path from a response-mesh router's ejection data
-register into the reorder RAM has 13.5 ps). Its APB pins are placed in one
-group, because the APB feed-through has only 433 ps between the tile
-budgets on both sides, too little for a wire between pins on different
-edges of the die. The worst setup path is that feed-through from `paddr_i` to
-`prdata_o`, and the worst hold path runs from the reorder RAM's read row to
-`s_rdata_o`. The tree reaches the registers after 362 to 441 ps at the slow
-corner (skew 78 ps).
+time is 50 ps. Its APB pins are placed in one group, because the APB
+feed-through has only 433 ps between the tile budgets on both sides, too
+little for a wire between pins on different edges of the die. The worst
+setup path is that feed-through from `paddr_i` to `pslverr_o`, and the worst
+hold path runs from an interface's target write-data register to
+`m_wdata_o`. The tree reaches every sink after 327 to 382 ps at the slow
+corner.
 
 Every routed netlist is proven equal to its RTL by the equivalence step of
 its `make pnr-*` target, which `make pnr-*-eq` repeats on an existing
@@ -352,38 +374,47 @@ written as registers in the reference. Started from unknown values, the
 synthesized 3x3 netlist leaves reset with every control output known,
 `tile_status_o` busy included (`make gate-xreset`, 775 cycles checked), and
 the same netlist passes `all_pairs` of the top-level testbench in
-gate-level simulation (`make gate-test`, 35 s of simulation). The
-synthesized 2x2 netlist of the AXI top leaves reset with every control
-output known and answers APB reads of both meshes and all four interfaces
-(`make gate-axi-xreset`, 508 cycles checked).
-`make gate-axi-test` does not compile on that netlist, because the AXI
-testbench reads `u_req_mesh` and `u_rsp_mesh` inside the design by
-hierarchical names, which the netlist flattens (Known issues).
+gate-level simulation (`make gate-test`). The synthesized 2x2 netlist of the
+AXI top leaves reset with every control output known and answers APB reads
+of both meshes and all four interfaces (`make gate-axi-xreset`, 508 cycles
+checked), and passes `axi_gate_random_2x2` of the AXI testbench, random
+reads and writes from all four masters (168 answered) with its scoreboard
+and protocol checks (`make gate-axi-test`, 1,938 cycles). That testbench watches the tile ports
+of both meshes, which in the netlist it reads at the interfaces' ports.
 
 Synthesis at the slow ASAP7 corner against 480 MHz, measured by
-`make synth-router` and `make synth` (`synth-noc` and `synth-axi`) with the
-constraints in `syn/`:
+`make synth` (its steps `synth-router`, `synth-ni`, `synth-noc` and
+`synth-axi`) with the constraints in `syn/`. Each step fails when the
+synthesis estimate of the layout misses the clock:
 
 | Top | Cells | Registers | Area (um2) | Clock by the synthesis estimate of the layout |
 |---|---|---|---|---|
 | `bk_router`, default width | 38,425 | 9,046 | 5,554 | met with 8 ps to spare |
-| `bk_noc`, 12x8 at 256 bits, router kept | 3,729,799 | 868,354 | 535,339 | met with 51 ps to spare |
-| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,094,951 | 2,968,299 | 2,505,190 | missed by 29 ps |
+| `bk_ni`, default | 51,406 | 10,958 | 13,830 | met with 10 ps to spare |
+| `bk_noc`, 12x8 at 256 bits, router kept | 3,726,711 | 868,642 | 534,992 | met with 49 ps to spare |
+| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,095,057 | 2,968,299 | 2,505,207 | missed by 29 ps, so `make synth` fails (Known issues) |
 
-The router's latest estimated path runs from the bead state of the turn
-controller to the sideband output, and its layout above meets the clock
-with 55 ps to spare at the slow corner. By ideal clocks and fan-out wires,
-before any repair, the worst path of the router is 87 ps late.
-
+`make synth` took 320 s on the 8-core build machine, 128 s of processor
+time of it in `synth-axi`, which peaked at 9.6 GB. The router's latest
+estimated path runs from the bead state of the turn controller to the
+sideband output, and its layout above meets the clock with more to spare.
 The AXI top's cells and area include its 3,072 register-file macros (2,400
-of 64 words and 672 of 32 words). Its latest estimated path lies inside the
-router, from the region unit's sideband register to the sideband output.
-The router is built once for all its places, and inside the AXI top the
-estimate gives its ports a smaller share of the period than in the mesh
-alone. `make synth-axi` took 216 s on four threads and peaked at 9.7 GB,
-and `make synth-router` 6 s. The mesh row comes from the last run of
-`make synth-noc`, whose RTL and constraints are unchanged since, and was not
-run again.
+of 64 words and 672 of 32 words).
+
+Up to about 4 million cells the estimate times each path across the border
+of a module that is built once (the router, the interface) as one path. Above
+that size it gives each side of such a path a share of the period instead,
+and its late entries in the default AXI top are all such shares: the
+router's sideband output, which leaves a register through an inverter and
+is given 105 ps, the interface's APB read data, given 124 ps, and the
+status wire from a response-mesh router to its interface (8 ps late). The
+same router borders are timed whole in the default mesh, and in
+`make synth-axi SYNTH_AXI_BUILD=axi_4x4` (the AXI top at 4x4 with the
+default widths, 2.2 million cells), whose estimate misses the clock by 5 ps
+on the APB feed-through from `paddr_i` to `prdata_o`, a path inside the top
+that the 2x2 layout meets with 27.9 ps to spare, while its list of the
+router's and interface's shares shows the same entries 27 ps and 22 ps
+short.
 
 ## Verification closure
 
@@ -479,11 +510,9 @@ software keep the rules of the specification.
 
 | Item | Reason |
 |---|---|
-| Synthesis estimate of the default AXI top | It misses the clock by 29 ps inside the router, from the region unit's sideband register to the sideband output (`make synth`). The router's own layout meets the clock. |
+| `make synth` fails on the default AXI top | The synthesis estimate of `bk_axi_noc` at 12x8 misses the clock by 29 ps (`make synth-axi`), so `make synth` fails. Its late entries are shares of paths across the borders of the router and the interface, which the estimate does not time as whole paths above about 4 million cells (Implementation). The share of the router's registered sideband output stays 25 to 32 ps short of the register's own delay at high synthesis effort, with the kept modules built in place, and with a flip-flop that drives the port without an inverter. The router, the interface and the default mesh meet the clock in `make synth`, and every layout of `make pnr` meets it. |
 | Owed completions of a retired tile | A slot of a retired tile whose timed-out transaction still owes completions stays out of use, because the answers to the tile are refused by the response mesh. Software releases them on the retired tile's own interface (doc/ni.rst, Timeouts). Until it does, the retired tile's master can run out of slots and wait. |
 | Write bandwidth at `FLIT_W` 64 | Three header flits limit one initiator's writes to 0.842 beats per cycle, below the 0.85 target. The target is met at the default and at `FLIT_W` 72. |
-| The AXI gate-level test does not compile | `make gate-axi-test` fails to compile on the synthesized 2x2 netlist, because the AXI testbench reads the meshes inside the design by hierarchical names, so `make pnr` stops at that step after every layout has passed. The reset check of that netlist (`make gate-axi-xreset`) passes. |
-| The interface's clock tree skew is 91 ps | The 100 ps minimum on the ports between a router and an interface keeps 80 ps for the skew between their trees, and the interface's own tree reaches 91 ps over every sink, the register files included (`make pnr-ni`). Both layouts meet hold against their constraints, but the 11 ps are not covered by any layout that holds both blocks at the default size. |
 | `TGT_TIMEOUT` written to 0 while a slot has timed out | `TGT_TIMEOUT` 0 turns the target timeout and isolation off, but a slot that had already timed out can still start isolation through the full-table trigger, and in isolation with the timeout off no slot times out, so the slots taken before isolation are answered only when their slave answers. A write of 0 at run time is not covered by a test. |
 | Models near their time limit | On a machine loaded by other jobs, `ni_message_refusals` (386 s) and `ni_pick` ran past the 300 s that `make model` allows and failed; alone they take about 190 s and 170 s, and `ni_pick_rtl` about 250 to 300 s. |
 | Models leave parts out | Each Murphi model is cut down to run within five minutes, and `dv/protocol/README.rst` lists what each leaves out (for example W data and staging blocks in the message model, reads of one chunk behind the ingress stage, and a chunk of one flit in the RTL pick model). The message model has no clock, so it cannot tell a target timer started at intake from one started at the handshake for a request that waits and is then taken; the directed tests `axi_tgt_timer_queue` and `axi_tgt_timer_epoch` and the target unit test cover that rule. |
