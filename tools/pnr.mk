@@ -100,12 +100,7 @@ pnr-ni pnr-axi pnr-ni-eq pnr-axi-eq: EQ_REF_OPTIONS = $(addprefix --lib ,$(SYNTH
 # One step after another, so that no more than PNR_CORES cores are in use.
 # Every step runs, and the target fails at the end if any step failed.
 pnr:
-	@start=$$(date +%s); failed=""; \
-	  for step in pnr-router pnr-noc gate-test gate-xreset pnr-ni pnr-axi gate-axi-test gate-axi-xreset; do \
-	    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
-	  done; \
-	  if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	  echo "pnr: all steps passed in $$(( $$(date +%s) - start )) s"
+	$(call run_steps,pnr,pnr-router pnr-noc gate-test gate-xreset pnr-ni pnr-axi gate-axi-test gate-axi-xreset)
 
 pnr-router:
 	$(call pnr_run,bk_router,bk_router,$(ROUTER_LIST),default,,$(EQ_ROUTER_RULE))

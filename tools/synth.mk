@@ -92,12 +92,7 @@ endef
 
 # Every step runs, and the target fails at the end if any step failed
 synth:
-	@start=$$(date +%s); failed=""; \
-	  for step in synth-router synth-ni synth-noc synth-axi; do \
-	    $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
-	  done; \
-	  if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi; \
-	  echo "synth: all steps passed in $$(( $$(date +%s) - start )) s"
+	$(call run_steps,synth,synth-router synth-ni synth-noc synth-axi)
 
 synth-router:
 	$(call synth_run,bk_router,$(ROUTER_LIST),$(SYNTH_ROUTER_SDC),$(SYNTH_ROUTER_BUILD))
