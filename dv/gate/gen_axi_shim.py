@@ -95,7 +95,7 @@ def mesh_taps(interfaces, cols, rows):
         raise ShimError(f"the netlist has interfaces at {sorted(interfaces)}, expected {cols}x{rows} tiles")
     lines = []
     for mesh in ("req", "rsp"):
-        lines.append(f"  bk_axi_noc_mesh_tap #(")
+        lines.append("  bk_axi_noc_mesh_tap #(")
         lines.append("    .TILES (TILES),")
         lines.append("    .FLIT_W(FLIT_W)")
         lines.append(f"  ) u_{mesh}_mesh (")
