@@ -194,12 +194,12 @@ register header check, 224 simulation tests of `dv/tests.txt` and
 miss their figures as known issues), 76 coverage tests, 20 proofs and 65
 mutants. A test that carries a known-issue mark is excused only for its
 missed figure: a wrong or lost flit, a hang, an assertion or a compile error
-fails it like any other test (`dv/README.rst`). Two runs of `.ci/run` on
-a clean clone with an empty home folder, on the 8-core build machine with no
-other work beside it, passed in 1,534 s and 1,977 s (26 and 33 minutes),
-with at most 17.0 and 17.4 GB of memory in use. Coverage, with the Verilator
-lint of the default AXI top beside it, took 593 s and 865 s of that, and
-lint, synthesis lint, the tests, the proofs and the mutants the rest.
+fails it like any other test (`dv/README.rst`). `.ci/run` on a clean clone
+of the present tree with an empty home folder, on the 8-core build machine
+with no other work beside it, passed in 2,139 s (36 minutes), with at most
+19.5 GB of memory in use. Coverage, with the Verilator lint of the default
+AXI top beside it, took 848 s of that, and lint, synthesis lint, the tests,
+the proofs and the mutants the rest.
 
 ## Measured results
 
@@ -314,13 +314,9 @@ port minimum keeps for the skew between two blocks' trees:
 | `bk_ni`, default, 32 register files | 76,962 | 9,083.5 | 44.5 % | 93.3 / 237.9 | 46.4 / 8.6 | 540.1 / 884.2 from `rst_ni` | 225.8 / 148.4 from `rst_ni` | 55.0 / 32.1 | 0 | 0 |
 | `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 411,552 | 54,231.0 | 48.3 % | 27.9 / 235.4 | 49.6 / 14.5 | 1,083.8 / 1,565.3 | 134.4 / 57.1 | 54.2 / 38.8 | 0 | 0 |
 
-All rows come from layouts of the present RTL, constraints and settings.
-The router, mesh and interface rows, and the gate-level checks below, come
-from one `make pnr` on a clean clone, which passed every step in 1,542 s.
-The AXI top's row comes from `make pnr-axi` with its tree builder asked for
-50 ps of skew, as in `syn/pnr/bk_axi_noc_2x2/config.mk`. The same `make
-pnr` had laid out the AXI top with 80 ps asked (skew 55.8 ps, setup slack
-positive at both corners) and passed it. The cell counts include tap cells
+All rows, and the gate-level checks below, come from one `make pnr` on a
+clean clone of the present tree, which passed every step in 1,552 s. The
+cell counts include tap cells
 and the buffers that the flow adds, but not fill. In the router and the
 mesh most of those buffers pad hold on the ports. The mesh's recovery and
 removal figures are those from its reset synchronizer.
@@ -341,11 +337,11 @@ in `doc/microarchitecture.rst` (Timing and layout), and those of the network
 interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing and
 layout).
 
-The router's layout took 121 s and its proof 11 s. Its worst setup path
+The router's layout took 120 s and its proof 12 s. Its worst setup path
 runs from the turn controller's bead state to `side_o`, and its tree reaches
 the registers after 158 to 198 ps at the slow corner. Hold repair added
 about 8,900 buffers, some 3,600 on link inputs and 2,000 on the outputs
-toward the interface. The interface's layout took 141 s and its proof 18 s.
+toward the interface. The interface's layout took 148 s and its proof 20 s.
 Its worst setup path runs from a target write register to
 `req_ej_tready_o`, and its worst hold path at the fast corner into a
 register file of the target's staging buffer. Its tree reaches every sink
@@ -354,7 +350,7 @@ and the AXI top are asked for 50 ps of skew, because the builder holds its
 limit against the late latencies alone, so at 80 ps it left the interface's
 register files some 45 ps ahead of its registers (91 ps over every sink).
 
-The AXI top's layout at 2x2 took 637 s and its proof 154 s. Its hold repair
+The AXI top's layout at 2x2 took 685 s and its proof 161 s. Its hold repair
 works to a margin of 20 ps before routing, because routing takes a few ps
 from short paths into the write-data pins of the register files, whose hold
 time is 50 ps. Its APB pins are placed in one group, because the APB
@@ -418,7 +414,7 @@ short.
 
 ## Verification closure
 
-`make coverage` measured, in each of the two runs of `.ci/run` above
+`make coverage` measured, in the run of `.ci/run` above
 (eight jobs, beside the Verilator lint of the default AXI top), over 76 tests on the default,
 static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
 `FLIT_W` 72), with one line excluded (the unreachable default of the
@@ -427,9 +423,9 @@ retirement sequencer's state case, `dv/coverage/exclusions.txt`):
 | Group | Lines | Branches |
 |---|---|---|
 | Mesh | 96.5 % (970 of 1,005) | 98.7 % (543 of 550) |
-| Network interface | 98.4 % (673 of 684) | 98.4 % (563 of 572) |
+| Network interface | 98.4 % (677 of 688) | 98.4 % (563 of 572) |
 | AXI top (`bk_axi_noc`) | 100 % (23 of 23) | 100 % (8 of 8) |
-| All RTL | 97.3 % (1,666 of 1,712) | 98.6 % (1,114 of 1,130) |
+| All RTL | 97.3 % (1,670 of 1,716) | 98.6 % (1,114 of 1,130) |
 
 Of the 115 cover points 107 are hit. The eight misses are listed with their
 reasons in `dv/coverage/known_misses.txt` and under Known issues. The figures
@@ -453,7 +449,7 @@ of the reorder buffer with four slots and a free response stream (bounded:
 four), that the target offers a read-data packet only after the slave's last
 beat and a B packet only after the slave's B and keeps `RREADY` high
 (unbounded), and the step order of the retirement sequencer on 2x2 tiles
-(unbounded). The 20 proofs passed in 585 s and 658 s at four jobs beside the tests
+(unbounded). The 20 proofs passed in 774 s at four jobs beside the tests
 in `make ci`. The formal properties also run as concurrent assertions bound
 into every mesh test, the interface's unit tests and every AXI top test of
 `make test`. `make formal-long` takes the two-tile, free-input and cut proofs
@@ -519,5 +515,5 @@ software keep the rules of the specification.
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` can take over half an hour | Two runs of `.ci/run` with the same commands on the 8-core build machine (Running the checks) took 1,534 s and 1,977 s, the second above the half hour aimed at. The machine's speed varied that much between them: the Verilator lint of the default AXI top took 526 s and 688 s of processor time. Coverage, with that lint beside it, took 593 s and 865 s, most of it in building the coverage models of the AXI top (288 s and 418 s) and of the 5x5 mesh (309 s and 397 s). |
+| `make ci` can take over half an hour | `.ci/run` on the 8-core build machine (Running the checks) took 2,139 s, above the half hour aimed at. Coverage, with the Verilator lint of the default AXI top beside it (764 s, 8.7 GB), took 848 s, most of it in building the coverage models of the 5x5 mesh (411 s) and of the AXI top (380 s). Two runs of the same `make ci` on the previous release's tree took 1,534 s and 1,977 s on the same machine, whose speed varies by a quarter or more between runs. |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
