@@ -39,6 +39,10 @@ PARAMS_ni_default := COLS=12 ROWS=8 DATA_W=256 FLIT_W=288
 # Clock of the specification (480 MHz), which synthesis and every layout must meet
 CLOCK_PERIOD_PS := 2083
 
+# Largest clock tree skew of one block over all its sinks: the reserve that the
+# 100 ps minimum delay of the ports between two blocks keeps for their trees
+CLOCK_SKEW_LIMIT_PS := 80
+
 include tools/tools.mk
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format format test test-model test-sim test-regs mutants elab clean model-sweep formal formal-long coverage model
