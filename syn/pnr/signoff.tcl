@@ -303,7 +303,7 @@ proc signoff_clock_sinks {} {
 # edge that reaches it rising (the register files' checks and outputs are on
 # their clocks' rising edge). The latency is the arrival less the edge's time
 # in the clock's waveform, so source and network latency both count. Returns
-# the count of sinks that the clock reaches, and the two latencies.
+# the sinks that the clock reaches, and the two latencies.
 proc signoff_clock_latency {clock sinks corner} {
   set name [get_full_name $clock]
   set scale [expr {[get_property $clock period] / [$clock period]}]
@@ -315,7 +315,7 @@ proc signoff_clock_latency {clock sinks corner} {
       dict lappend triggered [get_full_name $pin] $edge
     }
   }
-  set count 0
+  set reached {}
   set early ""
   set late ""
   dict for {pin sink} $sinks {
@@ -363,7 +363,7 @@ proc signoff_clock_latency {clock sinks corner} {
     if {$pin_early eq ""} {
       continue
     }
-    incr count
+    lappend reached $pin
     if {$early eq "" || $pin_early < $early} {
       set early $pin_early
     }
@@ -371,24 +371,38 @@ proc signoff_clock_latency {clock sinks corner} {
       set late $pin_late
     }
   }
-  return [list $count $early $late]
+  return [list $reached $early $late]
 }
 
 # The clock tree's latency over every sink at each corner, with the
 # extracted parasitics, and its skew, the latest late less the earliest early
-# latency. A clock that reaches no sink, a virtual one, gets none.
+# latency. A clock that reaches no sink, a virtual one, gets none. The sinks
+# that no clock reaches at a corner are written after the trees, so that a
+# register or macro pin left out of the skew cannot go unseen.
 set sinks [signoff_clock_sinks]
-foreach clock [all_clocks] {
-  foreach corner $::env(CORNERS) {
-    lassign [signoff_clock_latency $clock $sinks $corner] count early late
-    if {$count} {
+foreach corner $::env(CORNERS) {
+  set reached_at_corner [dict create]
+  foreach clock [all_clocks] {
+    lassign [signoff_clock_latency $clock $sinks $corner] reached early late
+    foreach pin $reached {
+      dict set reached_at_corner $pin 1
+    }
+    if {[llength $reached]} {
       set figures [format "min_latency %.2f max_latency %.2f skew %.2f" \
                      $early $late [expr {$late - $early}]]
     } else {
       set figures "min_latency none max_latency none skew none"
     }
-    puts $signoff "clock_tree [get_full_name $clock] corner $corner sinks $count $figures"
+    puts $signoff "clock_tree [get_full_name $clock] corner $corner sinks [llength $reached] $figures"
   }
+  set unreached {}
+  foreach pin [dict keys $sinks] {
+    if {![dict exists $reached_at_corner $pin]} {
+      lappend unreached $pin
+    }
+  }
+  puts $signoff "clock_sinks corner $corner total [dict size $sinks] unreached [llength $unreached]\
+    [expr {[llength $unreached] ? [join [lrange [lsort $unreached] 0 9]] : "none"}]"
 }
 close $signoff
 puts "signoff: figures in $signoff_file"
