@@ -12,10 +12,9 @@ EQ_THREADS   ?= $(PNR_CORES)
 # that STA sees has another period (ps)
 PNR_CLOCK_PERIOD = $(CLOCK_PERIOD_PS)
 
-# The specification's reserve for the skew between the clock trees of two
-# neighbouring blocks: pnr_report.py fails a layout whose tree skew over all
-# clock sinks exceeds it at a corner (ps)
-PNR_SKEW_LIMIT   = 80
+# pnr_report.py fails a layout whose tree skew over all clock sinks exceeds
+# the skew limit at a corner (ps)
+PNR_SKEW_LIMIT   = $(CLOCK_SKEW_LIMIT_PS)
 
 # Modules kept with their ports in the mesh netlist. Beside the router, the
 # gate-level test reads the ports of the turn controller, allocator and epoch unit.

@@ -43,62 +43,96 @@ def read_signoff(path, corners):
     delay_missing_line = re.compile(r"ports_without_(min|max)_delay (.+)$")
     tree_line = re.compile(rf"clock_tree (\S+) corner (\w+) sinks ([0-9]+) min_latency {optional} "
                            rf"max_latency {optional} skew {optional}$")
+    sinks_line = re.compile(r"clock_sinks corner (\w+) total ([0-9]+) unreached ([0-9]+) (.+)$")
 
     def figure(text):
         return None if text == "none" else float(text)
 
-    figures = {"corners": {}, "reset": {}, "clocks": {}, "clock_tree": {}, "without_delay": {}}
+    figures = {"corners": {}, "reset": {}, "clocks": {}, "clock_tree": {}, "without_delay": {},
+               "sinks": {}}
+    seen = set()
+
+    # Refuse a second line of the same kind and subject, which would hide the first
+    def once(key):
+        if key in seen:
+            raise ReportError(f"{path}:{number_of_line}: a second '{' '.join(key)}' line")
+        seen.add(key)
+
     with open(path, encoding="utf-8") as handle:
         for number_of_line, line in enumerate(handle, 1):
             line = line.strip()
             match = corner_line.match(line)
             if match:
+                once(("corner", match.group(1)))
                 figures["corners"][match.group(1)] = {
                     "setup_ws": float(match.group(2)), "hold_ws": float(match.group(3)),
                     "recovery_ws": figure(match.group(4)), "removal_ws": figure(match.group(5))}
                 continue
             match = ports_line.match(line)
             if match:
+                once(("timed_reset_ports",))
                 words = match.group(1).split()
                 figures["reset_ports"] = [] if words == ["none"] else words
                 continue
             match = reset_line.match(line)
             if match:
+                once(("reset", match.group(1), match.group(2)))
                 figures["reset"][(match.group(1), match.group(2))] = {
                     "recovery_ws": float(match.group(3)), "removal_ws": float(match.group(4))}
                 continue
             match = total_line.match(line)
             if match:
+                once((match.group(1),))
                 figures[match.group(1)] = float(match.group(2))
                 continue
             match = count_line.match(line)
             if match:
+                once((match.group(1),))
                 figures[match.group(1)] = int(match.group(2))
                 continue
             match = clock_line.match(line)
             if match:
+                once(("clock", match.group(1)))
                 figures["clocks"][match.group(1)] = float(match.group(2))
                 continue
             if no_clock_line.match(line):
+                once(("clock none",))
                 figures["no_clock"] = True
                 continue
             match = delay_count_line.match(line)
             if match:
+                once(("delay_ports",))
                 figures["delay_ports"] = int(match.group(1))
                 continue
             match = delay_missing_line.match(line)
             if match:
+                once(("ports_without_delay", match.group(1)))
                 words = match.group(2).split()
                 figures["without_delay"][match.group(1)] = [] if words == ["none"] else words
                 continue
             match = tree_line.match(line)
             if match:
+                once(("clock_tree", match.group(1), match.group(2)))
                 values = [figure(match.group(group)) for group in (4, 5, 6)]
                 sinks = int(match.group(3))
                 if (sinks == 0) != (values.count(None) == 3) or values.count(None) not in (0, 3):
                     raise ReportError(f"{path}:{number_of_line}: cannot read '{line}'")
+                if sinks and abs(values[2] - (values[1] - values[0])) > 0.011:
+                    raise ReportError(f"{path}:{number_of_line}: skew is not the latency range "
+                                      f"in '{line}'")
                 figures["clock_tree"][(match.group(1), match.group(2))] = {
                     "sinks": sinks, "min_latency": values[0], "max_latency": values[1], "skew": values[2]}
+                continue
+            match = sinks_line.match(line)
+            if match:
+                once(("clock_sinks", match.group(1)))
+                total, unreached = int(match.group(2)), int(match.group(3))
+                names = match.group(4).split()
+                if unreached > total or (names == ["none"]) != (unreached == 0) \
+                        or (unreached and len(names) != min(unreached, 10)):
+                    raise ReportError(f"{path}:{number_of_line}: cannot read '{line}'")
+                figures["sinks"][match.group(1)] = {
+                    "total": total, "unreached": unreached, "names": [] if unreached == 0 else names}
                 continue
             raise ReportError(f"{path}:{number_of_line}: cannot read '{line}'")
     for corner in corners:
@@ -127,6 +161,9 @@ def read_signoff(path, corners):
     for clock, corner in figures["clock_tree"]:
         if clock not in figures["clocks"]:
             raise ReportError(f"{path}: clock_tree line of {clock}, which has no clock line")
+    for corner in corners:
+        if corner not in figures["sinks"]:
+            raise ReportError(f"{path}: no clock_sinks line at corner {corner}")
     return figures
 
 
@@ -243,6 +280,9 @@ def main():
                   f"(limit {args.skew_limit:.2f} ps)")
         else:
             print(f"  clock {clock} at {corner}: no sinks")
+    for corner in corners:
+        sinks = signoff["sinks"][corner]
+        print(f"  clock sinks at {corner}: {sinks['total']}, reached by no clock {sinks['unreached']}")
     print(f"  equivalence {verdict}, control rule {'on' if control_rule else 'off'}")
     for name, seconds in times.items():
         print(f"  {name} {seconds}")
@@ -284,6 +324,11 @@ def main():
         if not any(tree["sinks"] for (_, tree_corner), tree in signoff["clock_tree"].items()
                    if tree_corner == corner):
             failures.append(f"no clock sink at {corner}")
+    for corner in corners:
+        sinks = signoff["sinks"][corner]
+        if sinks["unreached"]:
+            shown = " ".join(sinks["names"]) + (" and more" if sinks["unreached"] > 10 else "")
+            failures.append(f"{sinks['unreached']} clock sinks at {corner} reached by no clock: {shown}")
     for (clock, corner), tree in sorted(signoff["clock_tree"].items()):
         if tree["sinks"] and tree["skew"] > args.skew_limit:
             failures.append(f"clock {clock} tree skew {tree['skew']} ps at {corner}, "

@@ -8,16 +8,19 @@ import sys
 
 # The estimate of the layout that gatesyn gives for the whole design, as its
 # note FLOW-040 states it in the log
-ESTIMATE = re.compile(r"\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+); "
-                      r"the clock of ([0-9.]+) ps is (met with ([0-9.]+) ps to spare|"
-                      r"missed by ([0-9.]+) ps)")
+NUMBER = r"([0-9]+(?:\.[0-9]+)?)"
+ESTIMATE = re.compile(rf"\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area {NUMBER}; "
+                      rf"the clock of {NUMBER} ps is (met with {NUMBER} ps to spare|"
+                      rf"missed by {NUMBER} ps), by an estimate of the layout \(")
+CLOCK_FIGURE = re.compile(r"the clock of ")
 LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (.*?);")
 NOT_KNOWN = "the slack of paths across borders of modules is not known"
 
 
 # Exits 1 when the estimate misses the clock or the clock differs from the
 # required period, and 2 when the log or its estimate line is missing or
-# cannot be read
+# cannot be read, or when the estimate leaves paths across module borders
+# untimed, so that it cannot decide
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", help="synthesis folder, such as build/synth/bk_noc-default")
@@ -37,7 +40,7 @@ def main():
         print(f"synth_check: {name}: expected one FLOW-040 line in {log_path}, found {len(estimates)}")
         return 2
     match = ESTIMATE.search(estimates[0])
-    if not match:
+    if not match or len(CLOCK_FIGURE.findall(estimates[0])) != 1:
         print(f"synth_check: {name}: cannot read '{estimates[0].strip()}'")
         return 2
     period = float(match.group(4))
@@ -51,8 +54,9 @@ def main():
     print(f"  cells {match.group(1)}, registers {match.group(2)}, area {match.group(3)} um2")
     print(f"  clock {period:g} ps, estimated slack {slack:g} ps")
     print(f"  latest path from {latest_path}")
-    if NOT_KNOWN in estimates[0]:
-        print("  paths across the borders of kept modules are timed by shares of the period")
+    undecided = NOT_KNOWN in estimates[0]
+    if undecided:
+        print("  paths across the borders of kept modules are timed only by shares of the period")
 
     # Judge
     failures = []
@@ -60,8 +64,12 @@ def main():
         failures.append(f"clock of {period:g} ps, required {args.period:g} ps")
     if slack < 0:
         failures.append(f"clock missed by {-slack:g} ps")
+    if undecided:
+        failures.append("the estimate does not time the paths across module borders as whole paths")
     for failure in failures:
         print(f"synth_check: {name}: FAIL {failure}")
+    if undecided:
+        return 2
     if failures:
         return 1
     print(f"synth_check: {name}: PASS")
