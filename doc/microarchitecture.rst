@@ -841,7 +841,8 @@ router DRC violation and no negative slack of any of these checks at either
 corner. Sign-off fails a design whose ``TIMED_RESET_PORTS`` has no recovery
 or no removal path from such a port at either corner. It also fails a
 design whose clock is not 2083 ps, one with a port other than the clock
-that lacks a minimum or a maximum delay, and one whose clock tree skew over
+that lacks a minimum or a maximum delay, one with a register or macro clock
+pin that no clock reaches, and one whose clock tree skew over
 every clock sink exceeds 80 ps at either corner, the reserve that the 100 ps
 minimum on the ports toward the interface keeps for the skew between the
 two blocks' trees.
@@ -892,8 +893,9 @@ the sideband output ``side_o``, and its worst hold path at the fast corner
 between two bits of the LFSR.
 
 Both rows come from one ``make pnr`` on a clean clone of the present RTL
-and constraints, on three cores of the eight-core build machine while other
-work shared it.
+and constraints, on three cores of the eight-core build machine with no
+other work beside it. An earlier run with the same RTL and settings gave the same figures
+in about two thirds of these times.
 
 .. list-table:: Run times (s)
    :header-rows: 1
@@ -902,11 +904,11 @@ work shared it.
      - Layout
      - Equivalence
    * - ``bk_router``
-     - 121
-     - 11
+     - 173
+     - 18
    * - ``bk_noc``, 3x3
-     - 259
-     - 48
+     - 376
+     - 71
 
 Synthesis takes under half a minute per design, and ``make gate-test`` and
 ``make gate-xreset`` take a few seconds each.

@@ -194,12 +194,15 @@ register header check, 224 simulation tests of `dv/tests.txt` and
 miss their figures as known issues), 76 coverage tests, 20 proofs and 65
 mutants. A test that carries a known-issue mark is excused only for its
 missed figure: a wrong or lost flit, a hang, an assertion or a compile error
-fails it like any other test (`dv/README.rst`). `.ci/run` on a clean clone
-of the present tree with an empty home folder, on the 8-core build machine
-with no other work beside it, passed in 2,139 s (36 minutes), with at most
-19.5 GB of memory in use. Coverage, with the Verilator lint of the default
-AXI top beside it, took 848 s of that, and lint, synthesis lint, the tests,
-the proofs and the mutants the rest.
+fails it like any other test (`dv/README.rst`). Two runs of `.ci/run` on
+clean clones with the present checks and an empty home folder, on the 8-core
+build machine with no other work beside it, passed in 2,139 s and 2,476 s
+(36 and 41 minutes), with at most 19.5 and 18.5 GB of memory in use and a
+build folder of at most 5.1 GB. Coverage, with the Verilator lint of the
+default AXI top beside it, took 848 s and 1,097 s of that, and lint,
+synthesis lint, the tests, the proofs and the mutants the rest. `.ci/run`
+prints the free space of the build disk as it starts and ends, because a
+full disk cuts the logs and the coverage data short.
 
 ## Measured results
 
@@ -303,9 +306,10 @@ and BC), with separate minimum and maximum delays on every port, measured
 by `make pnr-router`, `make pnr-noc`, `make pnr-ni` and `make pnr-axi` (the
 steps of `make pnr`) on 3 cores. Sign-off fails a layout with a negative
 slack, a DRC violation, an unrouted net, a netlist that is not proven equal
-to its RTL, a clock other than 2083 ps, a port without both delays, or a
-clock tree skew over every sink above 80 ps, the reserve that the 100 ps
-port minimum keeps for the skew between two blocks' trees:
+to its RTL, a clock other than 2083 ps, a port other than the clock without
+both a minimum and a maximum delay, a register or macro clock pin that no
+clock reaches, or a clock tree skew over every sink above 80 ps, the reserve
+that the 100 ps port minimum keeps for the skew between two blocks' trees:
 
 | Design | Cells | Cell area (um2) | Utilization | Setup slack WC / BC (ps) | Hold slack WC / BC (ps) | Recovery slack WC / BC (ps) | Removal slack WC / BC (ps) | Tree skew WC / BC (ps) | DRC | Unrouted nets |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -315,7 +319,8 @@ port minimum keeps for the skew between two blocks' trees:
 | `bk_axi_noc`, 2x2 at `DATA_W` 64, 40 register files | 411,552 | 54,231.0 | 48.3 % | 27.9 / 235.4 | 49.6 / 14.5 | 1,083.8 / 1,565.3 | 134.4 / 57.1 | 54.2 / 38.8 | 0 | 0 |
 
 All rows, and the gate-level checks below, come from one `make pnr` on a
-clean clone of the present tree, which passed every step in 1,552 s. The
+clean clone of the present tree, which passed every step in 2,103 s (an
+earlier run with the same RTL and settings gave the same figures in 1,552 s). The
 cell counts include tap cells
 and the buffers that the flow adds, but not fill. In the router and the
 mesh most of those buffers pad hold on the ports. The mesh's recovery and
@@ -337,11 +342,11 @@ in `doc/microarchitecture.rst` (Timing and layout), and those of the network
 interface and the AXI top in `doc/ni_microarchitecture.rst` (Timing and
 layout).
 
-The router's layout took 120 s and its proof 12 s. Its worst setup path
+The router's layout took 173 s and its proof 18 s. Its worst setup path
 runs from the turn controller's bead state to `side_o`, and its tree reaches
 the registers after 158 to 198 ps at the slow corner. Hold repair added
 about 8,900 buffers, some 3,600 on link inputs and 2,000 on the outputs
-toward the interface. The interface's layout took 148 s and its proof 20 s.
+toward the interface. The interface's layout took 227 s and its proof 33 s.
 Its worst setup path runs from a target write register to
 `req_ej_tready_o`, and its worst hold path at the fast corner into a
 register file of the target's staging buffer. Its tree reaches every sink
@@ -350,7 +355,7 @@ and the AXI top are asked for 50 ps of skew, because the builder holds its
 limit against the late latencies alone, so at 80 ps it left the interface's
 register files some 45 ps ahead of its registers (91 ps over every sink).
 
-The AXI top's layout at 2x2 took 685 s and its proof 161 s. Its hold repair
+The AXI top's layout at 2x2 took 861 s and its proof 218 s. Its hold repair
 works to a margin of 20 ps before routing, because routing takes a few ps
 from short paths into the write-data pins of the register files, whose hold
 time is 50 ps. Its APB pins are placed in one group, because the APB
@@ -381,17 +386,20 @@ of both meshes, which in the netlist it reads at the interfaces' ports.
 Synthesis at the slow ASAP7 corner against 480 MHz, measured by
 `make synth` (its steps `synth-router`, `synth-ni`, `synth-noc` and
 `synth-axi`) with the constraints in `syn/`. Each step fails when the
-synthesis estimate of the layout misses the clock:
+synthesis estimate of the layout misses the clock, and also when the
+estimate times the paths across the borders of kept modules only by shares
+of the period, because it then cannot decide whether those paths meet it:
 
 | Top | Cells | Registers | Area (um2) | Clock by the synthesis estimate of the layout |
 |---|---|---|---|---|
 | `bk_router`, default width | 38,425 | 9,046 | 5,554 | met with 8 ps to spare |
 | `bk_ni`, default | 51,406 | 10,958 | 13,830 | met with 10 ps to spare |
 | `bk_noc`, 12x8 at 256 bits, router kept | 3,726,711 | 868,642 | 534,992 | met with 49 ps to spare |
-| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,095,057 | 2,968,299 | 2,505,207 | missed by 29 ps, so `make synth` fails (Known issues) |
+| `bk_axi_noc`, 12x8 at `DATA_W` 256 and `FLIT_W` 288, router and interface kept | 13,095,057 | 2,968,299 | 2,505,207 | missed by 29 ps, with the paths across the borders timed only by shares, so `make synth` fails (Known issues) |
 
-`make synth` took 320 s on the 8-core build machine, 128 s of processor
-time of it in `synth-axi`, which peaked at 9.6 GB. The router's latest
+`make synth` on a clean clone of the present tree took 467 s on the 8-core
+build machine. Its step `synth-axi` used 644 s of processor time and at most
+9.7 GB of memory. The router's latest
 estimated path runs from the bead state of the turn controller to the
 sideband output, and its layout above meets the clock with more to spare.
 The AXI top's cells and area include its 3,072 register-file macros (2,400
@@ -408,13 +416,20 @@ same router borders are timed whole in the default mesh, and in
 `make synth-axi SYNTH_AXI_BUILD=axi_4x4` (the AXI top at 4x4 with the
 default widths, 2.2 million cells), whose estimate misses the clock by 5 ps
 on the APB feed-through from `paddr_i` to `prdata_o`, a path inside the top
-that the 2x2 layout meets with 27.9 ps to spare, while its list of the
+(Known issues), while its list of the
 router's and interface's shares shows the same entries 27 ps and 22 ps
-short.
+short. The 2x2 layout meets that feed-through, with a worst setup slack of
+27.9 ps at the slow corner on its path from `paddr_i` to `pslverr_o`.
+
+The synthesis of the AXI top at 2x2 that `make pnr-axi` lays out gives an
+estimate 41 ps short of the clock, on a path from `s_bready_i` into the
+reorder buffer that crosses the interface's border and is timed by a guessed
+share. Its layout times that path whole and meets the clock, and `make pnr`
+judges the layout, not that estimate.
 
 ## Verification closure
 
-`make coverage` measured, in the run of `.ci/run` above
+`make coverage` measured, in both runs of `.ci/run` above
 (eight jobs, beside the Verilator lint of the default AXI top), over 76 tests on the default,
 static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
 `FLIT_W` 72), with one line excluded (the unreachable default of the
@@ -449,7 +464,7 @@ of the reorder buffer with four slots and a free response stream (bounded:
 four), that the target offers a read-data packet only after the slave's last
 beat and a B packet only after the slave's B and keeps `RREADY` high
 (unbounded), and the step order of the retirement sequencer on 2x2 tiles
-(unbounded). The 20 proofs passed in 774 s at four jobs beside the tests
+(unbounded). The 20 proofs passed in 774 s and 803 s at four jobs beside the tests
 in `make ci`. The formal properties also run as concurrent assertions bound
 into every mesh test, the interface's unit tests and every AXI top test of
 `make test`. `make formal-long` takes the two-tile, free-input and cut proofs
@@ -506,7 +521,8 @@ software keep the rules of the specification.
 
 | Item | Reason |
 |---|---|
-| `make synth` fails on the default AXI top | The synthesis estimate of `bk_axi_noc` at 12x8 misses the clock by 29 ps (`make synth-axi`), so `make synth` fails. Its late entries are shares of paths across the borders of the router and the interface, which the estimate does not time as whole paths above about 4 million cells (Implementation). The share of the router's registered sideband output stays 25 to 32 ps short of the register's own delay at high synthesis effort, with the kept modules built in place, and with a flip-flop that drives the port without an inverter. The router, the interface and the default mesh meet the clock in `make synth`, and every layout of `make pnr` meets it. |
+| `make synth` fails on the default AXI top | The synthesis estimate of `bk_axi_noc` at 12x8 misses the clock by 29 ps (`make synth-axi`), and times the paths across module borders only by shares, so `make synth` fails. Its late entries are shares of paths across the borders of the router and the interface, which the estimate does not time as whole paths above about 4 million cells (Implementation). The share of the router's registered sideband output stays 25 to 32 ps short of the register's own delay at high synthesis effort, with the kept modules built in place, and with a flip-flop that drives the port without an inverter. The router, the interface and the default mesh meet the clock in `make synth`, and every layout of `make pnr` meets it. |
+| The APB feed-through misses the synthesis estimate at 4x4 | `make synth-axi SYNTH_AXI_BUILD=axi_4x4` (the AXI top at 4x4 with the default widths) misses the clock by 5 ps on the combinational APB path from `paddr_i` to `prdata_o` through the top's decode, a path timed whole. The 2x2 layout meets the same feed-through with 27.9 ps to spare at the slow corner. No layout larger than 2x2 has been run, so the feed-through is not shown to meet the clock at the default 12x8, where the estimate times it only by shares. |
 | Owed completions of a retired tile | A slot of a retired tile whose timed-out transaction still owes completions stays out of use, because the answers to the tile are refused by the response mesh. Software releases them on the retired tile's own interface (doc/ni.rst, Timeouts). Until it does, the retired tile's master can run out of slots and wait. |
 | Write bandwidth at `FLIT_W` 64 | Three header flits limit one initiator's writes to 0.842 beats per cycle, below the 0.85 target. The target is met at the default and at `FLIT_W` 72. |
 | `TGT_TIMEOUT` written to 0 while a slot has timed out | `TGT_TIMEOUT` 0 turns the target timeout and isolation off, but a slot that had already timed out can still start isolation through the full-table trigger, and in isolation with the timeout off no slot times out, so the slots taken before isolation are answered only when their slave answers. A write of 0 at run time is not covered by a test. |
@@ -515,5 +531,5 @@ software keep the rules of the specification.
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` can take over half an hour | `.ci/run` on the 8-core build machine (Running the checks) took 2,139 s, above the half hour aimed at. Coverage, with the Verilator lint of the default AXI top beside it (764 s, 8.7 GB), took 848 s, most of it in building the coverage models of the 5x5 mesh (411 s) and of the AXI top (380 s). Two runs of the same `make ci` on the previous release's tree took 1,534 s and 1,977 s on the same machine, whose speed varies by a quarter or more between runs. |
+| `make ci` can take over half an hour | Two runs of `.ci/run` on the 8-core build machine (Running the checks) took 2,139 s and 2,476 s, above the half hour aimed at. Coverage, with the Verilator lint of the default AXI top beside it (764 s and 814 s, 8.7 GB), took 848 s and 1,097 s, most of it in building the coverage models of the 5x5 mesh (411 s and 542 s) and of the AXI top (380 s and 533 s). Two runs of the same `make ci` on the previous release's tree took 1,534 s and 1,977 s on the same machine, whose speed varies by a quarter or more between runs. |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
