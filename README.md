@@ -194,12 +194,13 @@ register header check, 224 simulation tests of `dv/tests.txt` and
 miss their figures as known issues), 76 coverage tests, 20 proofs and 65
 mutants. A test that carries a known-issue mark is excused only for its
 missed figure: a wrong or lost flit, a hang, an assertion or a compile error
-fails it like any other test (`dv/README.rst`). Two runs of `.ci/run` on
+fails it like any other test (`dv/README.rst`). Three runs of `.ci/run` on
 clean clones with the present checks and an empty home folder, on the 8-core
-build machine with no other work beside it, passed in 2,139 s and 2,476 s
-(36 and 41 minutes), with at most 19.5 and 18.5 GB of memory in use and a
-build folder of at most 5.1 GB. Coverage, with the Verilator lint of the
-default AXI top beside it, took 848 s and 1,097 s of that, and lint,
+build machine with no other work beside it, passed in 2,139 s, 2,476 s and
+2,694 s (36, 41 and 45 minutes), with at most 19.5, 18.5 and 19.0 GB of
+memory in use and a build folder of at most 5.1 GB. Coverage, with the
+Verilator lint of the default AXI top beside it, took 848 s, 1,097 s and
+1,055 s of that, and lint,
 synthesis lint, the tests, the proofs and the mutants the rest. `.ci/run`
 prints the free space of the build disk as it starts and ends, because a
 full disk cuts the logs and the coverage data short.
@@ -429,7 +430,7 @@ judges the layout, not that estimate.
 
 ## Verification closure
 
-`make coverage` measured, in both runs of `.ci/run` above
+`make coverage` measured, in each of the three runs of `.ci/run` above
 (eight jobs, beside the Verilator lint of the default AXI top), over 76 tests on the default,
 static-bead and no-retire mesh builds and the AXI top at 4x4 (`DATA_W` 64,
 `FLIT_W` 72), with one line excluded (the unreachable default of the
@@ -464,7 +465,7 @@ of the reorder buffer with four slots and a free response stream (bounded:
 four), that the target offers a read-data packet only after the slave's last
 beat and a B packet only after the slave's B and keeps `RREADY` high
 (unbounded), and the step order of the retirement sequencer on 2x2 tiles
-(unbounded). The 20 proofs passed in 774 s and 803 s at four jobs beside the tests
+(unbounded). The 20 proofs passed in 774 s, 803 s and 909 s at four jobs beside the tests
 in `make ci`. The formal properties also run as concurrent assertions bound
 into every mesh test, the interface's unit tests and every AXI top test of
 `make test`. `make formal-long` takes the two-tile, free-input and cut proofs
@@ -531,5 +532,5 @@ software keep the rules of the specification.
 | The release race test uses harvest | `axi_ce4_release_ingress` disables its destination by harvest at boot, not by a retirement, because an epoch's drain empties the input FIFOs, so no head can be held in the ingress across it. |
 | No AXI test reaches the join rule | `axi_fault_cut` reaches the partition rule at boot and at a retirement. The join patterns need meshes of 5x5 to 6x10, which were left out of the AXI list for run time. |
 | Bounded proof of the reorder buffer | abc pdr did not close it, so it is bounded: depth 13 with two of four slots in use, which covers two answers of each slot, and depth 9 with all four, which covers only the first. Multi-chunk bursts, the release and a busy request mesh are not modelled. The checks of response codes, read data and generations exist in the proof's wrapper only; in simulation the testbench's scoreboard checks them. |
-| `make ci` can take over half an hour | Two runs of `.ci/run` on the 8-core build machine (Running the checks) took 2,139 s and 2,476 s, above the half hour aimed at. Coverage, with the Verilator lint of the default AXI top beside it (764 s and 814 s, 8.7 GB), took 848 s and 1,097 s, most of it in building the coverage models of the 5x5 mesh (411 s and 542 s) and of the AXI top (380 s and 533 s). Two runs of the same `make ci` on the previous release's tree took 1,534 s and 1,977 s on the same machine, whose speed varies by a quarter or more between runs. |
+| `make ci` can take over half an hour | Three runs of `.ci/run` on the 8-core build machine (Running the checks) took 2,139 s, 2,476 s and 2,694 s, above the half hour aimed at. Coverage, with the Verilator lint of the default AXI top beside it (764 s to 814 s, 8.7 GB), took 848 s to 1,097 s, most of it in building the coverage models of the 5x5 mesh (411 s to 542 s) and of the AXI top (380 s to 538 s). Two runs of the same `make ci` on the previous release's tree took 1,534 s and 1,977 s on the same machine, whose speed varies by a quarter or more between runs. |
 | Cover points of the interface missed by `make coverage` | Isolation on `AWREADY` and on `ARREADY` held low is driven and its cause checked only by the target unit test (`ni_tgt` in `make test`), which is not in the coverage list, so `c_isolate_awready` and `c_isolate_arready` are missed. `c_release_forgets` (a release that forgets a completion still owed) is reached by no test, and why has not been looked into. `c_boot_set`, `c_queued` and `c_event_backlog` are listed with their reasons in `dv/coverage/known_misses.txt`. |
